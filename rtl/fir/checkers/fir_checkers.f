@@ -1,0 +1,12 @@
+rtl/fir/checkers/fir_axis_chk.sv
+rtl/fir/checkers/fir_axil_chk.sv
+rtl/fir/checkers/fir_reset_sync_chk.sv
+rtl/fir/checkers/fir_skid_buf_chk.sv
+rtl/fir/checkers/fir_axil_regs_chk.sv
+rtl/fir/checkers/fir_commit_check_chk.sv
+rtl/fir/checkers/fir_coeff_bank_chk.sv
+rtl/fir/checkers/fir_stream_ctl_chk.sv
+rtl/fir/checkers/fir_sample_buf_chk.sv
+rtl/fir/checkers/fir_lane_chk.sv
+rtl/fir/checkers/fir_final_add_chk.sv
+rtl/fir/checkers/fir_top_chk.sv

@@ -1,0 +1,10 @@
+rtl/fir/fir_reset_sync.v
+rtl/fir/fir_skid_buf.v
+rtl/fir/fir_axil_regs.v
+rtl/fir/fir_commit_check.v
+rtl/fir/fir_coeff_bank.v
+rtl/fir/fir_stream_ctl.v
+rtl/fir/fir_sample_buf.v
+rtl/fir/fir_lane.v
+rtl/fir/fir_final_add.v
+rtl/fir/fir_top.v

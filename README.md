@@ -1,0 +1,65 @@
+# dovetail-fir
+
+A parameterized, time-shared fixed-point FIR filter core in Verilog-2005: the channel filter behind
+sigma-delta and SAR converters. Samples arrive on AXI4-Stream, filtered samples leave on AXI4-Stream,
+and the taps, the output shift and the commit control sit behind AXI4-Lite. L multiply-accumulate
+lanes serve N taps in ceil(N/L) cycles per output from a circular sample buffer. A commit checks the
+new tap set against the accumulator's dynamic range before it swaps in at an output boundary, so the
+accumulator never wraps.
+
+The specification is [doc/fir/spec.rst](doc/fir/spec.rst); the integration guide, which turns an
+integrator's figures into legal parameters, is [doc/fir/integration.rst](doc/fir/integration.rst);
+the test plan is [doc/fir/testplan.rst](doc/fir/testplan.rst).
+
+## Parameters
+
+| parameter | default | range | meaning |
+|---|---|---|---|
+| N | 32 | 2 .. 256 | taps |
+| BIN | 8 | 2 .. 16 | input sample width, signed, [-1, 1) |
+| BCOEFF | 12 | 2 .. 16 | tap width, signed, [-1, 1) |
+| BACC | 24 | BIN+BCOEFF .. 40 | accumulator width |
+| BOUT | 12 | 2 .. min(32, BACC) | output sample width, signed |
+| L | 4 | 1 .. min(16, N) | MAC lanes |
+
+One output every P = ceil(N/L) cycles (8 at the defaults: 37.5 MS/s at 300 MHz); latency P + K
+cycles with K = 6 for L = 1, 7 for L up to 4 and 8 up to 16. Illegal sets stop elaboration in
+Verilator, slang, Yosys and Icarus.
+
+## Layout
+
+| path | holds |
+|---|---|
+| rtl/fir/ | the RTL, one module per file, `fir_params.vh` and `fir_regs.vh`, `fir_rtl.f` (synthesis file list), `fir_lint.vlt` (lint waivers with reasons) |
+| rtl/fir/checkers/ | bound SystemVerilog checkers and `fir_checkers.f`; never synthesised |
+| tests/fir/model/ | the bit-true Python model, the SQNR model and their pytest tests |
+| tests/fir/unit/ | a cocotb unit test per unit |
+| tests/fir/top/ | the top-level cocotb testbench |
+| tests/fir/elab/ | tests that each illegal parameter set fails to elaborate |
+| tests/fir/common/ | the shared cocotb-on-Verilator runner |
+| doc/fir/ | specification, integration guide, test plan |
+
+## Build and test
+
+Tools on PATH: Verilator 5.052, slang, Yosys 0.69, Icarus Verilog 13, Verible, Python 3.11, make, g++.
+The Python packages are pinned in `tests/requirements.txt`; CI installs them into `build/venv`.
+
+```
+bash .ci/run          # installs the Python packages, then runs the test command below
+make lint test elab   # the test command
+```
+
+- `make lint`: Verilator `--lint-only -Wall` and slang (warnings are errors) over the RTL and the
+  checkers at four parameter sets, and Verible's format check. Waivers are in `rtl/fir/fir_lint.vlt`.
+- `make test`: pytest over `tests/fir`: the model's tests, the elaboration-check tests, every unit test
+  and the top-level tests. Every simulation runs on Verilator with `--assert`, the bound checkers and
+  random initial register values.
+- `make elab`: Yosys reads the design at the defaults and at N = 33, L = 4 and fails on any latch,
+  combinational loop, undriven or multiply driven net.
+
+## Known issues
+
+Every feature not yet built, failing test and missed target, one line each.
+
+- Not yet built: the coverage, formal, mutants and pnr targets (ASAP7 layout at 300 MHz, gate-level
+  run from X in Icarus); no timing figure has been measured yet.
