@@ -48,7 +48,7 @@ N          32       2 .. 256          taps
 BIN        8        2 .. 16           input sample width, signed, [-1, 1) format
 BCOEFF     12       2 .. 16           tap width, signed, [-1, 1) format
 BACC       24       BIN+BCOEFF .. 40  accumulator width, signed
-BOUT       12       2 .. min(32,BACC) output sample width, signed
+BOUT       12       2 .. 32, <= BACC  output sample width, signed
 L          4        1 .. min(16, N)   MAC lanes
 =========  =======  ================  =============================================
 
@@ -62,7 +62,8 @@ Derived values (``rtl/fir/fir_params.vh``):
 ============  ===========================  =========  =========
 name          value                        defaults   N=33, L=4
 ============  ===========================  =========  =========
-P             ceil(N/L), passes per output 8          9
+P             ceil(N/L): passes per        8          9
+              output
 R             N - (P-1)*L, lanes in the    4          1
               last pass (1..L)
 T             adder-tree stages: 0 for     1          1
@@ -303,7 +304,7 @@ issue         admit, step pass counter, lane     pass counter, addresses, lane m
               mask, next read addresses          valid/first/last: on advance
 fetch         L samples, L taps into operands    lane operands: advance and lane         _s2
                                                  enabled in an issued pass
-multiply      L products                         products: advance and lane enabled     _s3
+multiply      L products                         products: advance and lane enabled      _s3
 accumulate    first pass loads, later add;       accumulators: advance and lane          _s4
               disabled lanes hold                enabled
 tree          adder tree, at most two BACC-wide  tree registers: advance and sum valid   _s5,_s6
@@ -505,8 +506,10 @@ fir_lane
 fir_final_add
    ``ctl_advance``, ``ctl_sum_valid_s4``, ``ctl_sum_qout_s4``,
    ``lane_acc_s4[L*BACC]`` in; ``fa_res_valid`` and ``fa_res_data[MW]``
-   (sign-extended) out, both from flops. T tree stages (groups of up to four
-   sums per stage, as two levels of two-input adds), then the round stage.
+   (sign-extended) out, both from flops. T tree stages; stage t adds
+   consecutive groups of four sums, 4g..4g+3, as (s_4g + s_4g+1) +
+   (s_4g+2 + s_4g+3), a short last group adding what it has; then the round
+   stage.
    ``fa_res_valid`` loads on advance.
 
 Observation points

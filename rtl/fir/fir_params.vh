@@ -1,6 +1,6 @@
 // Derived values of the FIR core, included in the body of every unit that takes the
 // six core parameters (N, BIN, BCOEFF, BACC, BOUT, L). See doc/fir/spec.rst, "Parameters".
-localparam FIR_P         = (N + L - 1) / L;          // passes per output
+localparam FIR_P         = (L > 0) ? (N + L - 1) / L : 1;  // passes per output (L = 0 reaches the elaboration check)
 localparam FIR_R         = N - (FIR_P - 1) * L;      // lanes busy in the last pass, 1..L
 localparam FIR_SW        = 8 * ((BIN + 7) / 8);      // s_axis_tdata width
 localparam FIR_MW        = 8 * ((BOUT + 7) / 8);     // m_axis_tdata width
