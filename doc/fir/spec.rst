@@ -287,11 +287,19 @@ Stall in the middle of a pass
 When ``advance`` is low every stage from issue to round holds, the pass
 counter and the read addresses included. The pass that was about to issue
 issues when ``advance`` returns, and the operands already fetched stay in
-their registers, so a stall at any pass index loses and repeats nothing::
+their registers, so a stall loses and repeats nothing::
 
    aclk       _|~|_|~|_|~|_|~|_|~|_|~|_|~|_
    advance    ~~~~~~~~~|_______|~~~~~~~~~~~
    pass_s1     | 2 | 3 | 3 | 3 | 4 | 5 |
+
+A stall begins only on an edge at which a result reaches the round stage
+while the output buffer is full, and a result reaches the round stage 4+T
+edges after the last pass of its output issued. The next output is then at
+most at pass 3+T, so a stall holds the issue stage only at pass indices
+0..min(P-1, 3+T). At the defaults that is passes 0..4; at N = 33, L = 4 the
+ragged pass 8 cannot be frozen in the issue stage, whereas at P <= 4+T (for
+example N = 10, L = 4) every pass, the ragged one included, can.
 
 Pipeline
 ========
@@ -299,9 +307,11 @@ Pipeline
 ============  =================================  ======================================  ========
 stage         work                               registers and their load condition      suffix
 ============  =================================  ======================================  ========
-input         2-entry s_axis buffer              entry data: on an s_axis handshake      --
-issue         admit, step pass counter, lane     pass counter, addresses, lane mask,     _s0,_s1
-              mask, next read addresses          valid/first/last: on advance
+input         2-entry s_axis buffer              entry data: on a push, or when a pop    --
+                                                 moves the second entry forward
+issue         admit, step pass counter, lane     valid: on advance; pass counter, pass   _s0,_s1
+              mask, next read addresses          index, addresses, first/last: on an
+                                                 issued pass
 fetch         L samples, L taps into operands    lane operands: advance and lane         _s2
                                                  enabled in an issued pass
 multiply      L products                         products: advance and lane enabled      _s3
@@ -310,7 +320,8 @@ accumulate    first pass loads, later add;       accumulators: advance and lane 
 tree          adder tree, at most two BACC-wide  tree registers: advance and sum valid   _s5,_s6
               adds per stage
 round         round and saturate                 result: advance and tree valid          _rnd
-output        2-entry m_axis buffer              entry data: on a push                   --
+output        2-entry m_axis buffer              entry data: on a push, or when a pop    --
+                                                 moves the second entry forward
 ============  =================================  ======================================  ========
 
 The load conditions are also the low-power contract: with s_axis idle and
@@ -334,8 +345,9 @@ completes.
 
 Each output carries a token through the stages: its valid bit and the Qout
 of the active set that supplied its taps. The Qout is taken from the active
-bank in the fetch stage, with the taps, so the round stage never mixes two
-sets.
+bank when the output's last pass is fetched; since a swap falls only between
+outputs, that is the set every pass of the output fetched, and the round
+stage never mixes two sets.
 
 Latency
 -------
