@@ -199,6 +199,13 @@ offset     name          access  reset        fields
   rejected, cleared when an accepted set swaps in. It keeps its value while
   a new check runs.
 * Unused bits read as 0 and are ignored on write.
+* Timing: a write executes on the edge after both AW and W are held, and
+  BVALID rises on that edge; RVALID rises on the second edge after the AR
+  handshake (address registered, then data). A new write or read is taken
+  on the cycle after the previous B or R handshake.
+* The commit walk takes N+2 cycles in CHECK: a rejected set keeps BUSY for
+  N+3 cycles after the COMMIT write executes, an accepted one at least one
+  cycle more until its swap.
 * COEFF and QOUT are the shadow bank. They take effect only with the next
   accepted commit. The active bank is not readable.
 
@@ -472,8 +479,9 @@ fir_skid_buf #(WIDTH)
 
 fir_axil_regs
    The AXI4-Lite slave ports, ``cc_busy`` and ``cc_rejected`` in;
-   ``regs_commit_start`` (one-cycle pulse from a flop, on the edge after the
-   write), ``regs_shadow_taps[N*BCOEFF]`` and ``regs_shadow_qout[QW]`` out.
+   ``regs_commit_start`` (one-cycle pulse from a flop; it rises on the edge
+   that executes the write, the edge after AW and W are both held, the same
+   edge at which BVALID rises), ``regs_shadow_taps[N*BCOEFF]`` and ``regs_shadow_qout[QW]`` out.
    STATUS.BUSY reads ``cc_busy | regs_commit_start``; the shadow is locked
    under the same condition.
 
@@ -494,13 +502,15 @@ fir_stream_ctl
    ``fa_res_valid``, ``bank_qout`` in. Out: ``ctl_advance``;
    ``ctl_swap_ok`` (= advance and next pass is 0); the sample-buffer write
    ``ctl_buf_wr_en``, ``ctl_buf_wr_addr[AW]``, ``ctl_buf_wr_data[BIN]``;
-   ``ctl_buf_rd_addr_s1[L*AW]``; ``ctl_next_pass_s0[PW]`` (the pass to issue
-   next); ``ctl_valid_s1`` and ``ctl_pass_idx_s1[PW]`` (the pass issued and
+   ``ctl_buf_rd_addr_s1[L*AW]``; ``ctl_pass_idx_s1[PW]`` (the pass issued and
    waiting for its fetch); the lane load enables ``ctl_fetch_en_s1[L]``,
    ``ctl_mult_en_s2[L]``, ``ctl_acc_en_s3[L]`` (each already ANDed with
    advance, the stage's valid bit and the lane mask) and
    ``ctl_acc_first_s3``; the token ``ctl_sum_valid_s4`` (the lane sums hold
-   a complete output) and ``ctl_sum_qout_s4[QW]``.
+   a complete output) and ``ctl_sum_qout_s4[QW]``. Inside, the registers
+   ``ctl_next_pass_s0`` (the pass to issue next, 0 between outputs) and
+   ``ctl_valid_s1`` (a pass has issued and waits for its fetch) hold the
+   sequencer state.
 
 fir_sample_buf
    ``ctl_buf_wr_en``, ``ctl_buf_wr_addr``, ``ctl_buf_wr_data``,
@@ -552,8 +562,8 @@ fir_axil_chk           per channel: VALID held until READY, payload stable while
 fir_axil_regs_chk      shadow taps and shadow Qout change only by an accepted write
                        and never while BUSY; commit start only when not BUSY
 fir_commit_check_chk   swap only while SWAP_PENDING and ctl_swap_ok; busy while a
-                       check or a swap is pending; rejected changes only at the end
-                       of a check
+                       check or a swap is pending; rejected is set only at the end
+                       of a check and cleared only on a swap
 fir_coeff_bank_chk     active taps and Qout change only on a swap
 fir_stream_ctl_chk     next pass and issued pass index below P; lane mask all ones
                        except the last pass, which enables exactly lanes 0..R-1;

@@ -27,9 +27,7 @@ module fir_stream_ctl #(
     output wire [                                $clog2(N)-1:0] ctl_buf_wr_addr,
     output wire [                                      BIN-1:0] ctl_buf_wr_data,
     output wire [                              L*$clog2(N)-1:0] ctl_buf_rd_addr_s1,
-    // sequencer (width FIR_PW)
-    output reg  [(((N+L-1)/L) > 1 ? $clog2((N+L-1)/L) : 1)-1:0] ctl_next_pass_s0,
-    output reg                                                  ctl_valid_s1,
+    // issued pass (width FIR_PW)
     output reg  [(((N+L-1)/L) > 1 ? $clog2((N+L-1)/L) : 1)-1:0] ctl_pass_idx_s1,
     // lane load enables and the output token
     output wire [                                        L-1:0] ctl_fetch_en_s1,
@@ -41,6 +39,10 @@ module fir_stream_ctl #(
 );
 
   `include "fir_params.vh"
+
+  // Sequencer state, also the testbench's observation points for stalls by pass index.
+  reg [FIR_PW-1:0] ctl_next_pass_s0;  // pass to issue next; 0 between outputs
+  reg ctl_valid_s1;  // a pass has issued and waits for its fetch
 
   localparam [FIR_PW-1:0] CTL_PASS_FIRST = 0;
   localparam [FIR_PW-1:0] CTL_PASS_LAST = FIR_P[FIR_PW-1:0] - 1'b1;

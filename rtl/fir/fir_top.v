@@ -100,8 +100,6 @@ module fir_top #(
   wire [  FIR_AW-1:0] ctl_buf_wr_addr;
   wire [     BIN-1:0] ctl_buf_wr_data;
   wire [L*FIR_AW-1:0] ctl_buf_rd_addr_s1;
-  wire [  FIR_PW-1:0] ctl_next_pass_s0;
-  wire                ctl_valid_s1;
   wire [  FIR_PW-1:0] ctl_pass_idx_s1;
   wire [       L-1:0] ctl_fetch_en_s1;
   wire [       L-1:0] ctl_mult_en_s2;
@@ -222,8 +220,6 @@ module fir_top #(
       .ctl_buf_wr_addr   (ctl_buf_wr_addr),
       .ctl_buf_wr_data   (ctl_buf_wr_data),
       .ctl_buf_rd_addr_s1(ctl_buf_rd_addr_s1),
-      .ctl_next_pass_s0  (ctl_next_pass_s0),
-      .ctl_valid_s1      (ctl_valid_s1),
       .ctl_pass_idx_s1   (ctl_pass_idx_s1),
       .ctl_fetch_en_s1   (ctl_fetch_en_s1),
       .ctl_mult_en_s2    (ctl_mult_en_s2),
