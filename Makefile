@@ -27,7 +27,10 @@ lint:
 	  slang -q -Werror -I rtl/fir $$gs -f $(RTL_F) -f $(CHK_F) --top fir_top; \
 	done
 	@echo "lint: verible format check"
-	verible-verilog-format --verify --indentation_spaces 2 $(RTL_SRCS) $(CHK_SRCS)
+	@for f in $(RTL_SRCS) $(CHK_SRCS); do \
+	  verible-verilog-format --verify --indentation_spaces 2 $$f > /dev/null \
+	    || { echo "lint: $$f is not in Verible format"; exit 1; }; \
+	done
 
 test:
 	$(PYTHON) -m pytest -q -p no:cacheprovider tests/fir
