@@ -224,7 +224,7 @@ commit of a set over the bound                         OKAY; the check rejects i
 partial WSTRB                                          each strobed byte is written, the others
                                                        keep their value; COMMIT starts only
                                                        when byte 0 is strobed with bit 0 set
-WSTRB = 0                                              OKAY; nothing changes
+WSTRB = 0 on an otherwise legal write                  OKAY; nothing changes
 AW before W, W before AW, or both in one cycle         all accepted; one write outstanding;
                                                        BVALID held until BREADY
 AR                                                     one read outstanding; RVALID held until
@@ -472,7 +472,8 @@ fir_reset_sync
 fir_skid_buf #(WIDTH)
    ``clk``, ``rst_n``, ``in_valid``, ``in_ready``, ``in_data[WIDTH]``,
    ``out_valid``, ``out_ready``, ``out_data[WIDTH]``. A two-entry FIFO;
-   ``in_ready`` (fewer than two entries), ``out_valid`` (at least one) and
+   ``in_ready`` (fewer than two entries; low in reset, it rises on the
+   first edge after ``rst_n`` releases), ``out_valid`` (at least one) and
    ``out_data`` (the oldest entry) come from flops; ``out_data`` is stable
    while ``out_valid`` is high and ``out_ready`` low. Used as the s_axis input
    buffer (inside fir_stream_ctl) and as the m_axis output buffer.
@@ -532,7 +533,8 @@ fir_final_add
    consecutive groups of four sums, 4g..4g+3, as (s_4g + s_4g+1) +
    (s_4g+2 + s_4g+3), a short last group adding what it has; then the round
    stage.
-   ``fa_res_valid`` loads on advance.
+   ``fa_res_valid`` loads on advance: lane sums valid after edge e reach
+   ``fa_res_valid`` after edge e+T+1 (with advance high throughout).
 
 Observation points
 ------------------

@@ -4,6 +4,7 @@ Every simulation starts from random register values and runs with assertions ena
 """
 
 import os
+import sys
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
@@ -85,6 +86,10 @@ def run_cocotb(toplevel, sources, test_module, build_name, parameters=None, seed
     if os.environ.get("PYTHONPATH"):
         python_path.append(os.environ["PYTHONPATH"])
     env["PYTHONPATH"] = os.pathsep.join(python_path)
+    # The cocotb runner hands the simulator its own sys.path as PYTHONPATH.
+    for entry in reversed(python_path):
+        if entry not in sys.path:
+            sys.path.insert(0, entry)
     results_xml = build_dir / "results.xml"
     if results_xml.exists():
         results_xml.unlink()
