@@ -22,7 +22,7 @@ lint:
 	  name=$${set%%:*}; over=$${set#*:}; \
 	  gv=""; gs=""; for kv in $${over//,/ }; do gv="$$gv -G$$kv"; gs="$$gs -G $$kv"; done; \
 	  echo "lint: verilator -Wall ($$name)"; \
-	  verilator --lint-only -Wall -Irtl/fir $$gv $(LINT_WAIVERS) -f $(RTL_F) -f $(CHK_F) --top-module fir_top; \
+	  verilator --quiet --lint-only -Wall -Irtl/fir $$gv $(LINT_WAIVERS) -f $(RTL_F) -f $(CHK_F) --top-module fir_top; \
 	  echo "lint: slang ($$name)"; \
 	  slang -q -Werror -I rtl/fir $$gs -f $(RTL_F) -f $(CHK_F) --top fir_top; \
 	done
