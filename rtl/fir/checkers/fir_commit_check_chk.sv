@@ -1,0 +1,162 @@
+// Checker of fir_commit_check: busy from the commit start to the swap or rejection, the verdict
+// against the sum of |b_i| recomputed here, swap only at an output boundary, REJECTED updates.
+module fir_commit_check_chk #(
+    parameter int N      = 32,
+    parameter int BIN    = 8,
+    parameter int BCOEFF = 12,
+    parameter int BACC   = 24,
+    parameter int BOUT   = 12,
+    parameter int L      = 4
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                regs_commit_start,
+    input logic [N*BCOEFF-1:0] regs_shadow_taps,
+    input logic                ctl_swap_ok,
+    input logic                cc_busy,
+    input logic                cc_rejected,
+    input logic                cc_swap
+);
+
+  `include "fir_params.vh"
+
+  // Properties are off while the unit is in reset (a plain net, so that lint does not take
+  // the disable condition for a synchronous use of the asynchronous reset).
+  wire chk_in_reset = !rst_n;
+
+  default clocking chk_clk @(posedge clk);
+  endclocking
+  default disable iff (chk_in_reset);
+
+  // The walk spends N+2 cycles in CHECK after the commit start; a rejected set leaves BUSY
+  // then, an accepted one waits at least one more cycle in SWAP_PENDING.
+  localparam int CHK_CNT_W = 10;
+  localparam logic [CHK_CNT_W-1:0] CHK_CNT_MAX = {CHK_CNT_W{1'b1}};
+  localparam logic [CHK_CNT_W-1:0] CHK_LAST_CHECK = CHK_CNT_W'(N + 1);
+  localparam logic [CHK_CNT_W-1:0] CHK_PENDING = CHK_CNT_W'(N + 2);
+  localparam longint CHK_BOUND = longint'(1) << (BACC - BIN);
+
+  // Sum of |b_i| over the shadow taps, in a width that cannot wrap.
+  function automatic longint abs_tap_sum(input logic [N*BCOEFF-1:0] taps);
+    longint sum;
+    longint tap;
+    sum = 0;
+    for (int i = 0; i < N; i++) begin
+      tap = longint'($signed(taps[i*BCOEFF+:BCOEFF]));
+      sum += (tap < 0) ? -tap : tap;
+    end
+    return sum;
+  endfunction
+
+  wire chk_accept = abs_tap_sum(regs_shadow_taps) < CHK_BOUND;
+
+  // Busy cycles since the commit start, saturating.
+  logic [CHK_CNT_W-1:0] chk_busy_cnt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_busy_cnt <= '0;
+    end else if (regs_commit_start) begin
+      chk_busy_cnt <= '0;
+    end else if (cc_busy && chk_busy_cnt != CHK_CNT_MAX) begin
+      chk_busy_cnt <= chk_busy_cnt + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Busy and swap
+  // ---------------------------------------------------------------------------
+  a_start_when_idle :
+  assert property (regs_commit_start |-> !cc_busy)
+  else $error("fir_commit_check: commit start while a check or a swap is pending");
+
+  a_start_sets_busy :
+  assert property (regs_commit_start |=> cc_busy)
+  else $error("fir_commit_check: commit start did not set busy");
+
+  a_busy_from_start :
+  assert property ($rose(cc_busy) |-> $past(regs_commit_start))
+  else $error("fir_commit_check: busy rose without a commit start");
+
+  a_reject_time :
+  assert property ($fell(cc_busy) && !$past(cc_swap) |-> $past(chk_busy_cnt) == CHK_LAST_CHECK)
+  else $error("fir_commit_check: rejection not after exactly N+2 cycles in CHECK");
+
+  a_swap_not_early :
+  assert property (cc_swap |-> chk_busy_cnt >= CHK_PENDING)
+  else $error("fir_commit_check: swap before the N+2 cycles of CHECK are over");
+
+  a_swap_pending :
+  assert property (cc_busy && chk_busy_cnt >= CHK_PENDING |-> chk_accept && (cc_swap == ctl_swap_ok))
+  else $error("fir_commit_check: after CHECK, busy without an accepted set or swap != swap_ok");
+
+  a_swap_when_ok :
+  assert property (cc_swap |-> cc_busy && ctl_swap_ok)
+  else $error("fir_commit_check: swap outside SWAP_PENDING or without swap_ok");
+
+  a_swap_ends_busy :
+  assert property (cc_swap |=> !cc_busy && !cc_swap)
+  else $error("fir_commit_check: busy or swap still high after the swap");
+
+  a_verdict :
+  assert property ($fell(cc_busy) |-> $past(cc_swap) == $past(chk_accept))
+  else $error("fir_commit_check: verdict differs from sum |b_i| < 2^(BACC-BIN)");
+
+  a_shadow_locked :
+  assert property (cc_busy || regs_commit_start |=> $stable(regs_shadow_taps))
+  else $error("fir_commit_check: shadow taps changed during the check or the swap wait");
+
+  // ---------------------------------------------------------------------------
+  // REJECTED: changes only at the end of a check
+  // ---------------------------------------------------------------------------
+  a_rejected_at_end :
+  assert property ($changed(cc_rejected) |-> $fell(cc_busy))
+  else $error("fir_commit_check: REJECTED changed outside the end of a check");
+
+  a_rejected_set :
+  assert property ($fell(cc_busy) && !$past(cc_swap) |-> cc_rejected)
+  else $error("fir_commit_check: a check ended without a swap but REJECTED is not set");
+
+  a_rejected_clear :
+  assert property (cc_swap |=> !cc_rejected)
+  else $error("fir_commit_check: REJECTED not cleared by the swap");
+
+  a_idle_at_release :
+  assert property ($fell(chk_in_reset) |-> !cc_busy && !cc_rejected && !cc_swap)
+  else $error("fir_commit_check: not idle when reset releases");
+
+  a_known :
+  assert property (!$isunknown({cc_busy, cc_rejected, cc_swap}))
+  else $error("fir_commit_check: an output is X or Z");
+
+  c_accept :
+  cover property (cc_swap);
+
+  c_reject :
+  cover property ($fell(cc_busy) && !$past(cc_swap));
+
+  c_swap_waits :
+  cover property (cc_busy && chk_busy_cnt >= CHK_PENDING && !ctl_swap_ok);
+
+  c_reject_then_accept :
+  cover property (cc_rejected && cc_swap);
+
+endmodule
+
+bind fir_commit_check fir_commit_check_chk #(
+    .N     (N),
+    .BIN   (BIN),
+    .BCOEFF(BCOEFF),
+    .BACC  (BACC),
+    .BOUT  (BOUT),
+    .L     (L)
+) u_fir_commit_check_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .regs_commit_start(regs_commit_start),
+    .regs_shadow_taps (regs_shadow_taps),
+    .ctl_swap_ok      (ctl_swap_ok),
+    .cc_busy          (cc_busy),
+    .cc_rejected      (cc_rejected),
+    .cc_swap          (cc_swap)
+);

@@ -1,0 +1,119 @@
+// Checker of fir_skid_buf: a two-entry FIFO whose occupancy is rebuilt from the handshakes.
+// in_ready and out_valid must follow the occupancy, and out_data must be the oldest entry.
+module fir_skid_buf_chk #(
+    parameter int WIDTH = 8
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic [WIDTH-1:0] in_data,
+    input logic             out_valid,
+    input logic             out_ready,
+    input logic [WIDTH-1:0] out_data
+);
+
+  // Properties are off while the unit is in reset (a plain net, so that lint does not take
+  // the disable condition for a synchronous use of the asynchronous reset).
+  wire chk_in_reset = !rst_n;
+
+  default clocking chk_clk @(posedge clk);
+  endclocking
+  default disable iff (chk_in_reset);
+
+  localparam logic [1:0] DEPTH = 2'd2;
+
+  wire              push = in_valid && in_ready;
+  wire              pop = out_valid && out_ready;
+
+  // Reference FIFO: occupancy and the two entries, oldest in slot 0.
+  logic [      1:0] chk_count;
+  logic [WIDTH-1:0] chk_entry0;
+  logic [WIDTH-1:0] chk_entry1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_count <= 2'd0;
+    end else begin
+      chk_count <= chk_count + {1'b0, push} - {1'b0, pop};
+    end
+  end
+
+  // Entries carry no reset: the occupancy qualifies them.
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      chk_entry0 <= chk_entry1;
+    end
+    if (push) begin
+      if (chk_count == 2'd0 || (chk_count == 2'd1 && pop)) begin
+        chk_entry0 <= in_data;
+      end else begin
+        chk_entry1 <= in_data;
+      end
+    end
+  end
+
+  a_count_range :
+  assert property (chk_count <= DEPTH)
+  else $error("fir_skid_buf: more than two entries");
+
+  // in_ready comes from a flop that is low in reset, so it may rise one edge after the release.
+  a_in_ready :
+  assert property (!$fell(chk_in_reset) |-> in_ready == (chk_count < DEPTH))
+  else $error("fir_skid_buf: in_ready does not match fewer than two entries");
+
+  a_no_push_when_full :
+  assert property (in_ready |-> chk_count < DEPTH)
+  else $error("fir_skid_buf: in_ready high with two entries");
+
+  a_out_valid :
+  assert property (out_valid == (chk_count != 2'd0))
+  else $error("fir_skid_buf: out_valid does not match at least one entry");
+
+  a_out_data :
+  assert property (out_valid |-> out_data == chk_entry0)
+  else $error("fir_skid_buf: out_data is not the oldest entry");
+
+  a_out_stable :
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_data))
+  else $error("fir_skid_buf: output changed while stalled");
+
+  // Low-power contract: the head entry loads only on a push or when a pop moves the queue.
+  a_head_gated :
+  assert property (!push && !pop |=> $stable(out_data))
+  else $error("fir_skid_buf: output data changed without a push or a pop");
+
+  a_empty_at_release :
+  assert property ($fell(chk_in_reset) |-> !out_valid)
+  else $error("fir_skid_buf: not empty when reset releases");
+
+  a_known :
+  assert property (!$isunknown({in_ready, out_valid}))
+  else $error("fir_skid_buf: in_ready or out_valid is X or Z");
+
+  c_full :
+  cover property (chk_count == DEPTH);
+
+  c_push_pop_one :
+  cover property (chk_count == 2'd1 && push && pop);
+
+  c_pop_full :
+  cover property (chk_count == DEPTH && pop);
+
+  c_push_blocked :
+  cover property (in_valid && !in_ready);
+
+endmodule
+
+bind fir_skid_buf fir_skid_buf_chk #(
+    .WIDTH(WIDTH)
+) u_fir_skid_buf_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data)
+);

@@ -1,0 +1,346 @@
+// Checker of fir_top: protocol rules on the three ports, outputs never ahead of inputs, a bound
+// on the outputs in flight, the idle latency, reset behaviour of the ports and the swap point.
+module fir_top_chk #(
+    parameter int N      = 32,
+    parameter int BIN    = 8,
+    parameter int BCOEFF = 12,
+    parameter int BACC   = 24,
+    parameter int BOUT   = 12,
+    parameter int L      = 4
+) (
+    aclk,
+    aresetn,
+    rst_n,
+    s_axis_tvalid,
+    s_axis_tready,
+    s_axis_tdata,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    cc_swap,
+    ctl_swap_ok,
+    ctl_advance,
+    ctl_valid_s1,
+    ctl_pass_idx_s1,
+    ctl_buf_wr_en,
+    fa_res_valid,
+    outbuf_ready,
+    bank_qout
+);
+
+  `include "fir_params.vh"
+  `include "fir_regs.vh"
+
+  input logic aclk;
+  input logic aresetn;
+  input logic rst_n;
+  input logic s_axis_tvalid;
+  input logic s_axis_tready;
+  input logic [FIR_SW-1:0] s_axis_tdata;
+  input logic m_axis_tvalid;
+  input logic m_axis_tready;
+  input logic [FIR_MW-1:0] m_axis_tdata;
+  input logic s_axil_awvalid;
+  input logic s_axil_awready;
+  input logic [FIR_AXIL_AW-1:0] s_axil_awaddr;
+  input logic [2:0] s_axil_awprot;
+  input logic s_axil_wvalid;
+  input logic s_axil_wready;
+  input logic [FIR_AXIL_DW-1:0] s_axil_wdata;
+  input logic [FIR_AXIL_DW/8-1:0] s_axil_wstrb;
+  input logic s_axil_bvalid;
+  input logic s_axil_bready;
+  input logic [1:0] s_axil_bresp;
+  input logic s_axil_arvalid;
+  input logic s_axil_arready;
+  input logic [FIR_AXIL_AW-1:0] s_axil_araddr;
+  input logic [2:0] s_axil_arprot;
+  input logic s_axil_rvalid;
+  input logic s_axil_rready;
+  input logic [FIR_AXIL_DW-1:0] s_axil_rdata;
+  input logic [1:0] s_axil_rresp;
+  input logic cc_swap;
+  input logic ctl_swap_ok;
+  input logic ctl_advance;
+  input logic ctl_valid_s1;
+  input logic [FIR_PW-1:0] ctl_pass_idx_s1;
+  input logic ctl_buf_wr_en;
+  input logic fa_res_valid;
+  input logic outbuf_ready;
+  input logic [FIR_QW-1:0] bank_qout;
+
+  // Properties are off while the core is in reset (a plain net, so that lint does not take
+  // the disable condition for a synchronous use of the asynchronous reset).
+  wire chk_in_reset = !rst_n;
+  wire chk_aresetn_low = !aresetn;
+
+  default clocking chk_clk @(posedge aclk);
+  endclocking
+  default disable iff (chk_in_reset);
+
+  localparam int BUF_DEPTH = 2;
+  // One output in issue plus the pipeline depth after it: fetch, multiply, accumulate, the
+  // tree stages and the round stage.
+  localparam int ENGINE_MAX = 1 + 4 + FIR_TREE_ST;
+  localparam int IN_FLIGHT_MAX = BUF_DEPTH + ENGINE_MAX + BUF_DEPTH;
+  localparam int LATENCY = FIR_P + FIR_K;
+  localparam logic [FIR_PW-1:0] PASS_FIRST = '0;
+  localparam logic [FIR_PW-1:0] PASS_LAST = FIR_PW'(FIR_P - 1);
+  localparam int CNT_W = 8;
+  localparam int STALL_PASS_MAX = (FIR_P - 1 < 3 + FIR_TREE_ST) ? FIR_P - 1 : 3 + FIR_TREE_ST;
+
+  // ---------------------------------------------------------------------------
+  // Protocol rules of the ports.
+  // ---------------------------------------------------------------------------
+  fir_axis_chk #(
+      .DATA_W(FIR_SW)
+  ) u_s_axis_chk (
+      .clk  (aclk),
+      .rst_n(rst_n),
+      .valid(s_axis_tvalid),
+      .ready(s_axis_tready),
+      .data (s_axis_tdata)
+  );
+
+  fir_axis_chk #(
+      .DATA_W(FIR_MW)
+  ) u_m_axis_chk (
+      .clk  (aclk),
+      .rst_n(rst_n),
+      .valid(m_axis_tvalid),
+      .ready(m_axis_tready),
+      .data (m_axis_tdata)
+  );
+
+  fir_axil_chk #(
+      .ADDR_W(FIR_AXIL_AW),
+      .DATA_W(FIR_AXIL_DW)
+  ) u_s_axil_chk (
+      .clk    (aclk),
+      .rst_n  (rst_n),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr (s_axil_awaddr),
+      .awprot (s_axil_awprot),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr (s_axil_araddr),
+      .arprot (s_axil_arprot),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Outputs in flight: accepted samples not yet delivered, and admitted outputs not yet in
+  // the output buffer.
+  // ---------------------------------------------------------------------------
+  wire s_hs = s_axis_tvalid && s_axis_tready;
+  wire m_hs = m_axis_tvalid && m_axis_tready;
+  wire outbuf_push = fa_res_valid && outbuf_ready;
+
+  logic [CNT_W-1:0] chk_in_flight;
+  logic [CNT_W-1:0] chk_engine;
+
+  always_ff @(posedge aclk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_in_flight <= '0;
+      chk_engine    <= '0;
+    end else begin
+      chk_in_flight <= chk_in_flight + CNT_W'(s_hs) - CNT_W'(m_hs);
+      chk_engine    <= chk_engine + CNT_W'(ctl_buf_wr_en) - CNT_W'(outbuf_push);
+    end
+  end
+
+  a_out_after_in :
+  assert property (m_hs |-> chk_in_flight != '0)
+  else $error("fir_top: more outputs delivered than samples accepted");
+
+  a_in_flight_bound :
+  assert property (int'(chk_in_flight) <= IN_FLIGHT_MAX)
+  else $error("fir_top: more samples in flight than the buffers and the pipeline hold");
+
+  a_engine_push_after_admit :
+  assert property (outbuf_push |-> chk_engine != '0)
+  else $error("fir_top: a result left the engine without an admitted sample");
+
+  a_engine_bound :
+  assert property (int'(chk_engine) <= ENGINE_MAX)
+  else $error("fir_top: engine holds more than one output in issue plus the pipeline depth");
+
+  a_idle_latency :
+  assert property (s_hs && chk_in_flight == '0 |-> ##(LATENCY-1) !m_axis_tvalid ##1 m_axis_tvalid)
+  else $error("fir_top: output of a sample into an idle core not offered after P+K edges");
+
+  a_m_tdata_sign_ext :
+  assert property (m_axis_tvalid |-> $signed(
+      m_axis_tdata
+  ) == $signed(
+      FIR_MW'($signed(m_axis_tdata[BOUT-1:0]))
+  ))
+  else $error("fir_top: m_axis_tdata not sign-extended from BOUT bits");
+
+  // ---------------------------------------------------------------------------
+  // Swap point: only at an output boundary, never between two fetches of one output.
+  // ---------------------------------------------------------------------------
+  wire fetch = ctl_advance && ctl_valid_s1;
+  wire fetch_first = fetch && ctl_pass_idx_s1 == PASS_FIRST;
+  wire fetch_last = fetch && ctl_pass_idx_s1 == PASS_LAST;
+
+  logic chk_mid_output;
+  logic [FIR_QW-1:0] chk_output_qout;
+
+  always_ff @(posedge aclk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_mid_output <= 1'b0;
+    end else if (fetch) begin
+      chk_mid_output <= !fetch_last;
+    end
+  end
+
+  always_ff @(posedge aclk) begin
+    if (fetch_first) begin
+      chk_output_qout <= bank_qout;
+    end
+  end
+
+  a_swap_with_ok :
+  assert property (cc_swap |-> ctl_swap_ok)
+  else $error("fir_top: swap without swap_ok");
+
+  a_swap_between_outputs :
+  assert property (cc_swap |-> !((chk_mid_output || fetch_first) && !fetch_last))
+  else $error("fir_top: swap while an output has fetched some but not all of its passes");
+
+  // A stall starts only when a result reaches the round stage with the output buffer full,
+  // 4+T edges after the last pass of its output issued: the issue stage can then hold at
+  // most pass 3+T of the next output.
+  a_stall_pass_bound :
+  assert property (!ctl_advance && ctl_valid_s1 |-> int'(ctl_pass_idx_s1) <= STALL_PASS_MAX)
+  else $error("fir_top: issue stage frozen at a pass index above min(P-1, 3+T)");
+
+  a_one_qout_per_output :
+  assert property (fetch && ctl_pass_idx_s1 != PASS_FIRST |-> bank_qout == chk_output_qout)
+  else $error("fir_top: the active Qout changed between the passes of one output");
+
+  // ---------------------------------------------------------------------------
+  // Reset: ports idle during reset; the ready outputs rise on the edge after the release.
+  // ---------------------------------------------------------------------------
+  wire ready_any = s_axis_tready || s_axil_awready || s_axil_wready || s_axil_arready;
+  wire ready_all = s_axis_tready && s_axil_awready && s_axil_wready && s_axil_arready;
+
+  a_reset_idle :
+  assert property (@(posedge aclk) disable iff (1'b0)
+      chk_in_reset ##1 chk_in_reset |-> !ready_any && !m_axis_tvalid && !s_axil_bvalid &&
+          !s_axil_rvalid)
+  else $error("fir_top: a port is not idle during reset");
+
+  a_ready_release :
+  assert property ($fell(chk_in_reset) |-> !ready_any ##1 ready_all)
+  else $error("fir_top: ready outputs do not rise on the third edge after aresetn rises");
+
+  a_reset_follows_aresetn :
+  assert property (@(posedge aclk) disable iff (1'b0) chk_aresetn_low |-> chk_in_reset)
+  else $error("fir_top: internal reset not asserted while aresetn is low");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_swap :
+  cover property (cc_swap);
+
+  c_swap_back_to_back :
+  cover property (cc_swap && fetch_last);
+
+  c_m_backpressure_stalls_s :
+  cover property (s_axis_tvalid && !s_axis_tready && m_axis_tvalid && !m_axis_tready);
+
+  c_full_in_flight :
+  cover property (int'(chk_in_flight) >= IN_FLIGHT_MAX - 1);
+
+  genvar pass_cov;
+  generate
+    for (pass_cov = 0; pass_cov <= STALL_PASS_MAX; pass_cov++) begin : g_stall_cov
+      c_stall_at_pass :
+      cover property (!ctl_advance && ctl_valid_s1 && int'(ctl_pass_idx_s1) == pass_cov);
+    end
+  endgenerate
+
+  c_reset_with_traffic :
+  cover property (@(posedge aclk) disable iff (1'b0) chk_in_flight != '0 ##1 chk_in_reset);
+
+endmodule
+
+bind fir_top fir_top_chk #(
+    .N     (N),
+    .BIN   (BIN),
+    .BCOEFF(BCOEFF),
+    .BACC  (BACC),
+    .BOUT  (BOUT),
+    .L     (L)
+) u_fir_top_chk (
+    .aclk           (aclk),
+    .aresetn        (aresetn),
+    .rst_n          (rst_n),
+    .s_axis_tvalid  (s_axis_tvalid),
+    .s_axis_tready  (s_axis_tready),
+    .s_axis_tdata   (s_axis_tdata),
+    .m_axis_tvalid  (m_axis_tvalid),
+    .m_axis_tready  (m_axis_tready),
+    .m_axis_tdata   (m_axis_tdata),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_awaddr  (s_axil_awaddr),
+    .s_axil_awprot  (s_axil_awprot),
+    .s_axil_wvalid  (s_axil_wvalid),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_wdata   (s_axil_wdata),
+    .s_axil_wstrb   (s_axil_wstrb),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_araddr  (s_axil_araddr),
+    .s_axil_arprot  (s_axil_arprot),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rresp   (s_axil_rresp),
+    .cc_swap        (cc_swap),
+    .ctl_swap_ok    (ctl_swap_ok),
+    .ctl_advance    (ctl_advance),
+    .ctl_valid_s1   (u_stream_ctl.ctl_valid_s1),
+    .ctl_pass_idx_s1(ctl_pass_idx_s1),
+    .ctl_buf_wr_en  (ctl_buf_wr_en),
+    .fa_res_valid   (fa_res_valid),
+    .outbuf_ready   (outbuf_ready),
+    .bank_qout      (bank_qout)
+);
