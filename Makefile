@@ -1,4 +1,4 @@
-# dovetail-fir: lint, test and elaboration of the FIR core. See README.md.
+# dovetail-fir: lint, test and elaboration of the FIR core, and its layout. See README.md.
 SHELL        := /bin/bash
 .SHELLFLAGS  := -eu -o pipefail -c
 PYTHON       ?= build/venv/bin/python
@@ -16,6 +16,9 @@ ELAB_SETS    := defaults: n33_l4:N=33,L=4
 
 .PHONY: all lint test elab clean
 all: lint test elab
+
+# Layout on ASAP7 (make pnr): run outside the per-landing CI, needs FLOW_HOME.
+include flow/fir/pnr.mk
 
 lint:
 	@for set in $(LINT_SETS); do \
@@ -48,4 +51,4 @@ elab:
 	done
 
 clean:
-	rm -rf $(BUILD)/sim $(BUILD)/elab
+	rm -rf $(BUILD)/sim $(BUILD)/elab $(BUILD)/pnr

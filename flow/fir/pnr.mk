@@ -1,0 +1,59 @@
+# Layout of the FIR core on ASAP7, included from the top Makefile. `pnr` copies the RTL and
+# this folder out of the tree, runs the OpenROAD flow through detailed route, then `pnr-check`
+# fails unless every net is routed without DRC violations and both corners meet setup and hold.
+PNR_MK     := $(abspath $(lastword $(MAKEFILE_LIST)))
+PNR_ROOT   := $(abspath $(dir $(PNR_MK))/../..)
+PNR_DIR    := $(PNR_ROOT)/build/pnr
+PNR_CONFIG := $(PNR_DIR)/flow/fir/config.mk
+PNR_CORES  ?= $(shell nproc)
+PNR_LOG    := $(PNR_DIR)/logs/asap7/fir_top/base/5_route_check.log
+PNR_SRCS   := $(filter %.v,$(file <$(PNR_ROOT)/rtl/fir/fir_rtl.f)) rtl/fir/fir_rtl.f
+PNR_FLOW   := TMPDIR=/tmp $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+              NUM_CORES=$(PNR_CORES)
+
+# Sign-off check on the routed database: RC extraction, then the worst slack of each corner.
+# Any error stops the script before its PASS line, so a report it cannot read fails the check.
+define PNR_CHECK_TCL
+source $$::env(SCRIPTS_DIR)/load.tcl
+package require json
+load_design 5_route.odb 5_route.sdc
+set_propagated_clock [all_clocks]
+define_process_corner -ext_model_index 0 X
+extract_parasitics -ext_model_file $$::env(RCX_RULES)
+write_spef $$::env(RESULTS_DIR)/5_route.spef
+read_spef $$::env(RESULTS_DIR)/5_route.spef
+set failures 0
+proc verdict {name ok value} {
+  if {!$$ok} {incr ::failures}
+  puts "pnr check: $$name $$value [expr {$$ok ? {ok} : {FAIL}}]"
+}
+set routed [design_is_routed]
+verdict "all nets routed" $$routed $$routed
+set metrics_file [open $$::env(LOG_DIR)/5_2_route.json]
+set drc [dict get [json::json2dict [read $$metrics_file]] detailedroute__route__drc_errors]
+close $$metrics_file
+verdict "router DRC violations" [expr {$$drc == 0}] $$drc
+foreach corner $$::env(CORNERS) {
+  foreach {check min_max} {setup -max hold -min} {
+    set slack [sta::worst_slack $$min_max -corner $$corner]
+    verdict "$$corner $$check worst slack (ps)" [expr {[string is double -strict $$slack] && $$slack >= 0}] $$slack
+  }
+  report_checks -path_delay max -corner $$corner -group_path_count 3 -fields {fanout}
+  report_checks -path_delay min -corner $$corner -fields {fanout}
+}
+puts "pnr check: [expr {$$failures ? {FAIL} : {PASS}}]"
+endef
+
+.PHONY: pnr pnr-check
+pnr:
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	cd $(PNR_ROOT) && cp --parents $(PNR_SRCS) rtl/fir/*.vh flow/fir/* $(PNR_DIR)
+	$(PNR_FLOW) route
+	$(MAKE) -f $(PNR_MK) pnr-check
+
+pnr-check: export PNR_CHECK_TCL := $(PNR_CHECK_TCL)
+pnr-check:
+	printf '%s\n' "$$PNR_CHECK_TCL" > $(PNR_DIR)/5_route_check.tcl
+	$(PNR_FLOW) RUN_SCRIPT=$(PNR_DIR)/5_route_check.tcl RUN_LOG_NAME_STEM=5_route_check run
+	grep -qx 'pnr check: PASS' $(PNR_LOG)
