@@ -200,8 +200,8 @@ offset     name          access  reset        fields
   a new check runs.
 * Unused bits read as 0 and are ignored on write.
 * Timing: a write executes on the edge after both AW and W are held, and
-  BVALID rises on that edge; RVALID rises on the second edge after the AR
-  handshake (address registered, then data). A new write or read is taken
+  BVALID rises on that edge; the AR handshake edge registers the address,
+  and RDATA and RVALID load on the next edge. A new write or read is taken
   on the cycle after the previous B or R handshake.
 * The commit walk takes N+2 cycles in CHECK: a rejected set keeps BUSY for
   N+3 cycles after the COMMIT write executes, an accepted one at least one
@@ -224,7 +224,8 @@ commit of a set over the bound                         OKAY; the check rejects i
 partial WSTRB                                          each strobed byte is written, the others
                                                        keep their value; COMMIT starts only
                                                        when byte 0 is strobed with bit 0 set
-WSTRB = 0 on an otherwise legal write                  OKAY; nothing changes
+WSTRB = 0 on an otherwise legal write                  OKAY; nothing changes (the error rows
+                                                       above take precedence)
 AW before W, W before AW, or both in one cycle         all accepted; one write outstanding;
                                                        BVALID held until BREADY
 AR                                                     one read outstanding; RVALID held until

@@ -1,6 +1,7 @@
 // Checker of fir_axil_regs: AXI4-Lite protocol, a reference model of the shadow registers built
 // from the accepted writes and their responses, response codes, read data, the shadow lock
 // and the commit start pulse.
+`default_nettype none  // a misspelt bind connection must not become an implicit net
 module fir_axil_regs_chk #(
     parameter int N      = 32,
     parameter int BIN    = 8,
@@ -510,3 +511,5 @@ bind fir_axil_regs fir_axil_regs_chk #(
     .regs_shadow_taps (regs_shadow_taps),
     .regs_shadow_qout (regs_shadow_qout)
 );
+
+`default_nettype wire

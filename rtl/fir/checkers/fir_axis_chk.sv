@@ -1,5 +1,6 @@
 // AXI4-Stream protocol checker for one VALID/READY/DATA channel. Instantiated by the bound
 // checkers on every stream port; checks whichever side drives the channel.
+`default_nettype none  // a misspelt bind connection must not become an implicit net
 module fir_axis_chk #(
     parameter int DATA_W = 8
 ) (
@@ -49,3 +50,5 @@ module fir_axis_chk #(
   cover property ((valid && ready) ##1 (valid && ready));
 
 endmodule
+
+`default_nettype wire

@@ -1,5 +1,6 @@
 // Checker of fir_coeff_bank: a reference active bank, reset to zero taps and the Qout reset
 // value and loaded from the shadow only on a swap, must match the bank's read port and Qout.
+`default_nettype none  // a misspelt bind connection must not become an implicit net
 module fir_coeff_bank_chk #(
     parameter int N      = 32,
     parameter int BIN    = 8,
@@ -113,3 +114,5 @@ bind fir_coeff_bank fir_coeff_bank_chk #(
     .bank_taps_s1    (bank_taps_s1),
     .bank_qout       (bank_qout)
 );
+
+`default_nettype wire

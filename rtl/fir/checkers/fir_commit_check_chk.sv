@@ -1,5 +1,6 @@
 // Checker of fir_commit_check: busy from the commit start to the swap or rejection, the verdict
 // against the sum of |b_i| recomputed here, swap only at an output boundary, REJECTED updates.
+`default_nettype none  // a misspelt bind connection must not become an implicit net
 module fir_commit_check_chk #(
     parameter int N      = 32,
     parameter int BIN    = 8,
@@ -160,3 +161,5 @@ bind fir_commit_check fir_commit_check_chk #(
     .cc_rejected      (cc_rejected),
     .cc_swap          (cc_swap)
 );
+
+`default_nettype wire

@@ -1,6 +1,7 @@
 // Checker of fir_final_add: a reference of the adder tree and the round stage, moving on
 // advance, predicts the valid bit and the rounded, saturated, sign-extended result; both hold
 // while advance is low, and the result register loads only for a valid tree output.
+`default_nettype none  // a misspelt bind connection must not become an implicit net
 module fir_final_add_chk #(
     parameter int N      = 32,
     parameter int BIN    = 8,
@@ -166,3 +167,5 @@ bind fir_final_add fir_final_add_chk #(
     .fa_res_valid    (fa_res_valid),
     .fa_res_data     (fa_res_data)
 );
+
+`default_nettype wire

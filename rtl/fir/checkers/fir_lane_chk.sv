@@ -1,5 +1,6 @@
 // Checker of fir_lane: each register loads exactly when its enable is high, with the operand,
 // the full-precision product or the first/accumulated sum, and holds otherwise.
+`default_nettype none  // a misspelt bind connection must not become an implicit net
 module fir_lane_chk #(
     parameter int N      = 32,
     parameter int BIN    = 8,
@@ -103,3 +104,5 @@ bind fir_lane fir_lane_chk #(
     .lane_b_s2       (lane_b_s2),
     .lane_prod_s3    (lane_prod_s3)
 );
+
+`default_nettype wire

@@ -1,5 +1,6 @@
 // Checker of fir_reset_sync: the internal reset follows an asserted aresetn at once, and
 // releases only on a clock edge, on the second rising edge after aresetn rises.
+`default_nettype none  // a misspelt bind connection must not become an implicit net
 module fir_reset_sync_chk (
     input logic clk,
     input logic arst_n,
@@ -80,3 +81,5 @@ bind fir_reset_sync fir_reset_sync_chk u_fir_reset_sync_chk (
     .arst_n    (arst_n),
     .rst_n_sync(rst_n_sync)
 );
+
+`default_nettype wire

@@ -1,5 +1,6 @@
 // Checker of fir_sample_buf: the array is zero after reset and changes only in the written
 // slot, and every lane reads the slot its registered address names (old data on a write).
+`default_nettype none  // a misspelt bind connection must not become an implicit net
 module fir_sample_buf_chk #(
     parameter int N      = 32,
     parameter int BIN    = 8,
@@ -116,3 +117,5 @@ bind fir_sample_buf fir_sample_buf_chk #(
     .sbuf_rd_data_s1   (sbuf_rd_data_s1),
     .sbuf_mem          (sbuf_mem)
 );
+
+`default_nettype wire

@@ -1,5 +1,6 @@
 // Checker of fir_skid_buf: a two-entry FIFO whose occupancy is rebuilt from the handshakes.
 // in_ready and out_valid must follow the occupancy, and out_data must be the oldest entry.
+`default_nettype none  // a misspelt bind connection must not become an implicit net
 module fir_skid_buf_chk #(
     parameter int WIDTH = 8
 ) (
@@ -117,3 +118,5 @@ bind fir_skid_buf fir_skid_buf_chk #(
     .out_ready(out_ready),
     .out_data (out_data)
 );
+
+`default_nettype wire

@@ -1,6 +1,7 @@
 // Checker of fir_stream_ctl: input buffer, admission and write pointer, the pass sequence,
 // read addresses, the lane load enables stage by stage, the output token, advance and swap_ok.
 // The reference pipeline below moves on advance exactly like the stages it checks.
+`default_nettype none  // a misspelt bind connection must not become an implicit net
 module fir_stream_ctl_chk #(
     parameter int N      = 32,
     parameter int BIN    = 8,
@@ -411,3 +412,5 @@ bind fir_stream_ctl fir_stream_ctl_chk #(
     .ctl_sum_valid_s4  (ctl_sum_valid_s4),
     .ctl_sum_qout_s4   (ctl_sum_qout_s4)
 );
+
+`default_nettype wire

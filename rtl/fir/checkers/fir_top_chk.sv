@@ -1,5 +1,6 @@
 // Checker of fir_top: protocol rules on the three ports, outputs never ahead of inputs, a bound
 // on the outputs in flight, the idle latency, reset behaviour of the ports and the swap point.
+`default_nettype none  // a misspelt bind connection must not become an implicit net
 module fir_top_chk #(
     parameter int N      = 32,
     parameter int BIN    = 8,
@@ -17,25 +18,11 @@ module fir_top_chk #(
     m_axis_tvalid,
     m_axis_tready,
     m_axis_tdata,
-    s_axil_awvalid,
     s_axil_awready,
-    s_axil_awaddr,
-    s_axil_awprot,
-    s_axil_wvalid,
     s_axil_wready,
-    s_axil_wdata,
-    s_axil_wstrb,
     s_axil_bvalid,
-    s_axil_bready,
-    s_axil_bresp,
-    s_axil_arvalid,
     s_axil_arready,
-    s_axil_araddr,
-    s_axil_arprot,
     s_axil_rvalid,
-    s_axil_rready,
-    s_axil_rdata,
-    s_axil_rresp,
     cc_swap,
     ctl_swap_ok,
     ctl_advance,
@@ -59,25 +46,11 @@ module fir_top_chk #(
   input logic m_axis_tvalid;
   input logic m_axis_tready;
   input logic [FIR_MW-1:0] m_axis_tdata;
-  input logic s_axil_awvalid;
   input logic s_axil_awready;
-  input logic [FIR_AXIL_AW-1:0] s_axil_awaddr;
-  input logic [2:0] s_axil_awprot;
-  input logic s_axil_wvalid;
   input logic s_axil_wready;
-  input logic [FIR_AXIL_DW-1:0] s_axil_wdata;
-  input logic [FIR_AXIL_DW/8-1:0] s_axil_wstrb;
   input logic s_axil_bvalid;
-  input logic s_axil_bready;
-  input logic [1:0] s_axil_bresp;
-  input logic s_axil_arvalid;
   input logic s_axil_arready;
-  input logic [FIR_AXIL_AW-1:0] s_axil_araddr;
-  input logic [2:0] s_axil_arprot;
   input logic s_axil_rvalid;
-  input logic s_axil_rready;
-  input logic [FIR_AXIL_DW-1:0] s_axil_rdata;
-  input logic [1:0] s_axil_rresp;
   input logic cc_swap;
   input logic ctl_swap_ok;
   input logic ctl_advance;
@@ -131,32 +104,7 @@ module fir_top_chk #(
       .data (m_axis_tdata)
   );
 
-  fir_axil_chk #(
-      .ADDR_W(FIR_AXIL_AW),
-      .DATA_W(FIR_AXIL_DW)
-  ) u_s_axil_chk (
-      .clk    (aclk),
-      .rst_n  (rst_n),
-      .awvalid(s_axil_awvalid),
-      .awready(s_axil_awready),
-      .awaddr (s_axil_awaddr),
-      .awprot (s_axil_awprot),
-      .wvalid (s_axil_wvalid),
-      .wready (s_axil_wready),
-      .wdata  (s_axil_wdata),
-      .wstrb  (s_axil_wstrb),
-      .bvalid (s_axil_bvalid),
-      .bready (s_axil_bready),
-      .bresp  (s_axil_bresp),
-      .arvalid(s_axil_arvalid),
-      .arready(s_axil_arready),
-      .araddr (s_axil_araddr),
-      .arprot (s_axil_arprot),
-      .rvalid (s_axil_rvalid),
-      .rready (s_axil_rready),
-      .rdata  (s_axil_rdata),
-      .rresp  (s_axil_rresp)
-  );
+  // The AXI4-Lite rules are checked by fir_axil_regs_chk, bound to the register file.
 
   // ---------------------------------------------------------------------------
   // Outputs in flight: accepted samples not yet delivered, and admitted outputs not yet in
@@ -315,25 +263,11 @@ bind fir_top fir_top_chk #(
     .m_axis_tvalid  (m_axis_tvalid),
     .m_axis_tready  (m_axis_tready),
     .m_axis_tdata   (m_axis_tdata),
-    .s_axil_awvalid (s_axil_awvalid),
     .s_axil_awready (s_axil_awready),
-    .s_axil_awaddr  (s_axil_awaddr),
-    .s_axil_awprot  (s_axil_awprot),
-    .s_axil_wvalid  (s_axil_wvalid),
     .s_axil_wready  (s_axil_wready),
-    .s_axil_wdata   (s_axil_wdata),
-    .s_axil_wstrb   (s_axil_wstrb),
     .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_bresp   (s_axil_bresp),
-    .s_axil_arvalid (s_axil_arvalid),
     .s_axil_arready (s_axil_arready),
-    .s_axil_araddr  (s_axil_araddr),
-    .s_axil_arprot  (s_axil_arprot),
     .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready),
-    .s_axil_rdata   (s_axil_rdata),
-    .s_axil_rresp   (s_axil_rresp),
     .cc_swap        (cc_swap),
     .ctl_swap_ok    (ctl_swap_ok),
     .ctl_advance    (ctl_advance),
@@ -344,3 +278,5 @@ bind fir_top fir_top_chk #(
     .outbuf_ready   (outbuf_ready),
     .bank_qout      (bank_qout)
 );
+
+`default_nettype wire

@@ -364,10 +364,10 @@ class FirTb:
         self.rng = random.Random(seed)
         self.name = name
         params = self.params
-        dut.aresetn.value = 0
+        dut.aresetn.value = 1
         dut.s_axis_tvalid.value = 0
         dut.m_axis_tready.value = 0
-        cocotb.start_soon(Clock(dut.aclk, CLOCK_PERIOD_NS, unit="ns").start())
+        cocotb.start_soon(self._power_up())
         self.watchdog = Watchdog(dut.aclk, watchdog_cycles, name)
         for bus in ("s_axil", "s_axis", "m_axis"):
             logging.getLogger(f"cocotb.{dut._name}.{bus}").setLevel(logging.WARNING)
@@ -390,6 +390,17 @@ class FirTb:
         self.sink_count = 0
 
     # ------------------------------------------------------------------ clock and reset
+    async def _power_up(self):
+        """Fall aresetn before the first clock edge, then start the clock.
+
+        The falling edge clears every flop with an asynchronous reset, so no checker ever
+        samples the random power-up state at a clock edge.
+        """
+        await Timer(1, unit="ns")
+        self.dut.aresetn.value = 0
+        await Timer(1, unit="ns")
+        Clock(self.dut.aclk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False)
+
     @property
     def edge(self):
         return self.monitor.edge

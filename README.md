@@ -56,10 +56,34 @@ make lint test elab   # the test command
   random initial register values.
 - `make elab`: Yosys reads the design at the defaults and at N = 33, L = 4 and fails on any latch,
   combinational loop, undriven or multiply driven net.
+- `make pnr` (outside the per-landing CI; needs `FLOW_HOME`): the stock OpenROAD flow takes the
+  defaults through detailed route on ASAP7 in `build/pnr` with `flow/fir/config.mk` and
+  `flow/fir/constraint.sdc` (300 MHz, 40 % of the cycle as input and output delay on every port),
+  then fails unless every net is routed, the router reports no DRC violation and setup and hold
+  slack are non-negative at the WC and BC corners.
+
+## Measured figures
+
+| figure | target | measured | by |
+|---|---|---|---|
+| cycles per output, full load | P (8 at the defaults, 1 at N = L) | 8 at the defaults, 9 at N = 33 L = 4, 1 at N = L = 4, 8 at N = 8 L = 1 | `make test` (tests/fir/top, `test_throughput_latency`) |
+| latency, idle engine | P + K, K at most 8 | 15 at the defaults (K = 7), 16 at N = 33 L = 4, 8 at N = L = 4, 14 at L = 1 | `make test` (same test) |
+| SQNR against lfilter, three tap sets | within 1 dB of the reference document's expression | within 0.35 dB at every top-level parameter set | `make test` (tests/fir/top `test_sqnr_design_sets`, tests/fir/model) |
+| datapath toggles with s_axis idle | 0 | 0 over 200 idle cycles, every signal of the design | `make test` (tests/fir/top `test_zero_toggles_idle`) |
+| layout at 300 MHz on ASAP7, defaults | no negative slack at WC and BC, routed, no DRC | worst setup slack +1441 ps (WC), worst hold slack +11.2 ps (BC), every net routed, 0 DRC violations, 14,262 cells, 1,806 um2 | `make pnr` |
+
 
 ## Known issues
 
-Every feature not yet built, failing test and missed target, one line each.
+Every feature not yet built, failing test, missed target and known weakness, one line each.
 
-- Not yet built: the coverage, formal, mutants and pnr targets (ASAP7 layout at 300 MHz, gate-level
-  run from X in Icarus); no timing figure has been measured yet.
+- Not yet built: the coverage, formal and mutants targets.
+- Not yet built: the gate-level checks of a release (the synthesised netlist through one top-level
+  test, and a run from X in Icarus showing every control output known after reset).
+- Stalls land only at pass indices 0..min(P-1, 3+T): `advance` falls only when a result reaches the
+  round stage with the output buffer full (specification, "Stall in the middle of a pass"). At the
+  defaults passes 5..7, and at N = 33 L = 4 passes 5..8 (the ragged pass among them) can never be
+  frozen in the issue stage; the top-level tests require the reachable passes and cover the ragged
+  pass stalled at N = 6, L = 4.
+- The BC corner's hold figure rests on the platform's BC library set, which the flow reports
+  (STA-1111) as a different release from the WC set, with different arcs for XOR2, XNOR2 and HAxp5.
