@@ -198,3 +198,21 @@ the sample buffer and the two tap banks, so the smallest L that meets f_s is
 the cheapest core. Registers load only on issued passes, and with s_axis
 idle and the pipeline drained no register changes, so a core clocked faster
 than it needs spends the spare cycles without datapath switching.
+
+Clock, reset and interface timing
+=================================
+
+The core has one clock, ``aclk``, and no clock-domain crossing: the three
+interfaces must be synchronous to it. ``aresetn`` may be asserted at any
+time; its release passes through the core's two-flop synchroniser, and the
+ready outputs rise on the third rising edge after it. Every output comes
+from a flop and no input reaches an output combinationally, so the core can
+sit behind or in front of registered interconnect without a loop.
+
+The layout set-up (``flow/fir/constraint.sdc``, run by ``make pnr``) assumes
+at 300 MHz: 40 % of the cycle as input delay on every input and as output
+delay on every output, 100 ps setup and 20 ps hold clock uncertainty, inputs
+driven by a ``BUFx2_ASAP7_75t_R`` and 4 fF on every output. An integrator
+whose interconnect needs more of the cycle changes these figures there and
+reruns ``make pnr``; the worst path at the defaults runs from a flop to an
+output port, with more than 1.4 ns to spare at the slow corner.
