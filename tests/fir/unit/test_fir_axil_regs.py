@@ -9,27 +9,22 @@ and never while cc_busy is high. cc_rejected is driven by the test; cc_busy by t
 emulation of fir_commit_check (high from the edge after each commit start pulse, for a few edges).
 """
 
-import json
-import os
-import random
 import sys
-import zlib
 from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
-import firsim  # noqa: E402
-from fir_model import FirParams, to_signed, to_unsigned  # noqa: E402
+from unitbench import (  # noqa: E402
+    hold_reset_from_time_zero, named_rng, run_unit, start_clock, unit_params, watchdog,
+    with_defaults,
+)
+# unitbench has put tests/fir/model on the path.
+from fir_model import to_signed, to_unsigned  # noqa: E402
 
-PARAMS_ENV = "FIR_UT_PARAMS"
-SET_ENV = "FIR_UT_SET"
 SEED_MAP = 0xA11E0001
 SEED_HANDSHAKE = 0xA11E0002
 SEED_RANDOM = 0xA11E0003
@@ -51,20 +46,6 @@ PARAMETER_SETS = {
     "defaults": {},
     "n33_l4": {"N": 33, "L": 4},
 }
-
-
-def unit_params():
-    return FirParams(**json.loads(os.environ[PARAMS_ENV]))
-
-
-def named_rng(seed):
-    return random.Random(seed ^ zlib.crc32(os.environ[SET_ENV].encode()))
-
-
-async def watchdog(clk, max_cycles, name):
-    for _ in range(max_cycles):
-        await RisingEdge(clk)
-    raise AssertionError(f"{name}: watchdog expired after {max_cycles} cycles")
 
 
 def coeff_addr(index):
@@ -478,10 +459,7 @@ class RegsBench:
 
 
 async def start_regs(dut, seed, with_master):
-    # Immediate writes land before the first evaluation: reset is low from time zero and
-    # no checker sees the random power-up state.
-    dut.clk.value = Immediate(0)
-    dut.rst_n.value = Immediate(0)
+    hold_reset_from_time_zero(dut)
     params = unit_params()
     rng = named_rng(seed)
     bench = RegsBench(dut, params, rng)
@@ -499,7 +477,7 @@ async def start_regs(dut, seed, with_master):
         dut.s_axil_araddr.value = rng.randrange(1 << 12)
         dut.s_axil_awprot.value = 0
         dut.s_axil_arprot.value = 0
-    Clock(dut.clk, 10, unit="ns").start(start_high=False)
+    start_clock(dut.clk, start_high=False)
     await RisingEdge(dut.clk)
     await bench.reset(3, check_now=True)
     return params, rng, bench, master
@@ -796,14 +774,5 @@ async def test_fir_axil_regs_status_busy_sources(dut):
 
 @pytest.mark.parametrize("set_name", sorted(PARAMETER_SETS))
 def test_fir_axil_regs_sim(set_name):
-    params = dict(firsim.DEFAULT_PARAMS)
-    params.update(PARAMETER_SETS[set_name])
-    firsim.run_cocotb(
-        "fir_axil_regs",
-        firsim.unit_sources(["fir_axil_regs"]),
-        "test_fir_axil_regs",
-        f"ut2_fir_axil_regs_{set_name}",
-        params,
-        seed=zlib.crc32(set_name.encode()) & 0x7FFFFFFF,
-        extra_env={PARAMS_ENV: json.dumps(params), SET_ENV: set_name},
-    )
+    run_unit(["fir_axil_regs"], "fir_axil_regs", "test_fir_axil_regs", "ut2_fir_axil_regs", set_name,
+             with_defaults(PARAMETER_SETS[set_name]))

@@ -7,26 +7,21 @@ the shadow does. The read is a multiplexer on ctl_pass_idx_s1: lane j gets tap p
 where that index is N or more.
 """
 
-import json
-import os
-import random
 import sys
-import zlib
 from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
-import firsim  # noqa: E402
-from fir_model import FirParams, to_signed, to_unsigned  # noqa: E402
+from unitbench import (  # noqa: E402
+    hold_reset_from_time_zero, named_rng, pack_taps, run_unit, start_clock, unit_params, watchdog,
+    with_defaults,
+)
+# unitbench has put tests/fir/model on the path.
+from fir_model import to_signed  # noqa: E402
 
-PARAMS_ENV = "FIR_UT_PARAMS"
-SET_ENV = "FIR_UT_SET"
 SEED_DIRECTED = 0xB0A40001
 SEED_RANDOM = 0xB0A40002
 WATCHDOG_CYCLES = 20000
@@ -41,33 +36,12 @@ PARAMETER_SETS = {
 }
 
 
-def unit_params():
-    return FirParams(**json.loads(os.environ[PARAMS_ENV]))
-
-
-def named_rng(seed):
-    return random.Random(seed ^ zlib.crc32(os.environ[SET_ENV].encode()))
-
-
-async def watchdog(clk, max_cycles, name):
-    for _ in range(max_cycles):
-        await RisingEdge(clk)
-    raise AssertionError(f"{name}: watchdog expired after {max_cycles} cycles")
-
-
 def random_taps(rng, params):
     half = 1 << (params.BCOEFF - 1)
     style = rng.random()
     if style < 0.1:
         return [rng.choice([-half, half - 1]) for _ in range(params.N)]
     return [rng.randrange(-half, half) for _ in range(params.N)]
-
-
-def pack_taps(taps, params):
-    packed = 0
-    for index, tap in enumerate(taps):
-        packed |= to_unsigned(tap, params.BCOEFF) << (index * params.BCOEFF)
-    return packed
 
 
 def expected_read(taps, pass_idx, params):
@@ -152,17 +126,14 @@ class BankBench:
 
 
 async def start_bank(dut, seed):
-    # Immediate writes land before the first evaluation: reset is low from time zero and
-    # no checker sees the random power-up state.
-    dut.clk.value = Immediate(0)
-    dut.rst_n.value = Immediate(0)
+    hold_reset_from_time_zero(dut)
     params = unit_params()
     rng = named_rng(seed)
     bench = BankBench(dut, params, rng)
     bench.drive_shadow(random_taps(rng, params), rng.randrange(params.BACC))
     dut.cc_swap.value = 0
     dut.ctl_pass_idx_s1.value = 0
-    Clock(dut.clk, 10, unit="ns").start(start_high=False)
+    start_clock(dut.clk, start_high=False)
     await RisingEdge(dut.clk)
     await bench.reset(3)
     return params, rng, bench
@@ -233,14 +204,5 @@ async def test_fir_coeff_bank_random(dut):
 
 @pytest.mark.parametrize("set_name", sorted(PARAMETER_SETS))
 def test_fir_coeff_bank_sim(set_name):
-    params = dict(firsim.DEFAULT_PARAMS)
-    params.update(PARAMETER_SETS[set_name])
-    firsim.run_cocotb(
-        "fir_coeff_bank",
-        firsim.unit_sources(["fir_coeff_bank"]),
-        "test_fir_coeff_bank",
-        f"ut2_fir_coeff_bank_{set_name}",
-        params,
-        seed=zlib.crc32(set_name.encode()) & 0x7FFFFFFF,
-        extra_env={PARAMS_ENV: json.dumps(params), SET_ENV: set_name},
-    )
+    run_unit(["fir_coeff_bank"], "fir_coeff_bank", "test_fir_coeff_bank", "ut2_fir_coeff_bank", set_name,
+             with_defaults(PARAMETER_SETS[set_name]))

@@ -9,26 +9,21 @@ a new check runs. The shadow taps are held stable while busy, as the register lo
 and a new pulse comes only while idle. The walk must end within N + 4 cycles of the sampling edge.
 """
 
-import json
-import os
-import random
 import sys
-import zlib
 from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
-import firsim  # noqa: E402
-from fir_model import FirParams, commit_accepts, tap_abs_sum, to_unsigned  # noqa: E402
+from unitbench import (  # noqa: E402
+    hold_reset_from_time_zero, named_rng, pack_taps, run_unit, start_clock, unit_params, watchdog,
+    with_defaults,
+)
+# unitbench has put tests/fir/model on the path.
+from fir_model import commit_accepts, tap_abs_sum  # noqa: E402
 
-PARAMS_ENV = "FIR_UT_PARAMS"
-SET_ENV = "FIR_UT_SET"
 SEED_DIRECTED = 0xCC0C0001
 SEED_RANDOM = 0xCC0C0002
 WALK_SLACK = 4
@@ -39,20 +34,6 @@ PARAMETER_SETS = {
     "n33_l4": {"N": 33, "L": 4},
     "worst": {"BIN": 16, "BCOEFF": 16, "BACC": 32, "N": 256, "L": 16},
 }
-
-
-def unit_params():
-    return FirParams(**json.loads(os.environ[PARAMS_ENV]))
-
-
-def named_rng(seed):
-    return random.Random(seed ^ zlib.crc32(os.environ[SET_ENV].encode()))
-
-
-async def watchdog(clk, max_cycles, name):
-    for _ in range(max_cycles):
-        await RisingEdge(clk)
-    raise AssertionError(f"{name}: watchdog expired after {max_cycles} cycles")
 
 
 def taps_with_sum(rng, params, target):
@@ -95,13 +76,6 @@ def random_tap_set(rng, params):
     for index in rng.sample(range(params.N), rng.randint(1, 3)):
         taps[index] = rng.randrange(-top, top)
     return taps
-
-
-def pack_taps(taps, params):
-    packed = 0
-    for index, tap in enumerate(taps):
-        packed |= to_unsigned(tap, params.BCOEFF) << (index * params.BCOEFF)
-    return packed
 
 
 class CommitBench:
@@ -239,15 +213,12 @@ class CommitBench:
 
 
 async def start_commit_check(dut, seed):
-    # Immediate writes land before the first evaluation: reset is low from time zero and
-    # no checker sees the random power-up state.
-    dut.clk.value = Immediate(0)
-    dut.rst_n.value = Immediate(0)
+    hold_reset_from_time_zero(dut)
     params = unit_params()
     rng = named_rng(seed)
     bench = CommitBench(dut, params, rng)
     bench.drive(False, [0] * params.N, rng.random() < 0.5)
-    Clock(dut.clk, 10, unit="ns").start(start_high=False)
+    start_clock(dut.clk, start_high=False)
     await RisingEdge(dut.clk)
     await bench.reset(3)
     return params, rng, bench
@@ -339,14 +310,5 @@ async def test_fir_commit_check_random(dut):
 
 @pytest.mark.parametrize("set_name", sorted(PARAMETER_SETS))
 def test_fir_commit_check_sim(set_name):
-    params = dict(firsim.DEFAULT_PARAMS)
-    params.update(PARAMETER_SETS[set_name])
-    firsim.run_cocotb(
-        "fir_commit_check",
-        firsim.unit_sources(["fir_commit_check"]),
-        "test_fir_commit_check",
-        f"ut2_fir_commit_check_{set_name}",
-        params,
-        seed=zlib.crc32(set_name.encode()) & 0x7FFFFFFF,
-        extra_env={PARAMS_ENV: json.dumps(params), SET_ENV: set_name},
-    )
+    run_unit(["fir_commit_check"], "fir_commit_check", "test_fir_commit_check",
+             "ut2_fir_commit_check", set_name, with_defaults(PARAMETER_SETS[set_name]))

@@ -7,26 +7,21 @@ edge with ctl_advance high. The result is round_saturate(sum of the lane sums, Q
 token), sign-extended to MW bits. Inputs are driven after an edge and sampled by the next one.
 """
 
-import json
-import os
-import random
 import sys
-import zlib
 from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
-import firsim  # noqa: E402
-from fir_model import FirParams, round_saturate, to_signed, to_unsigned  # noqa: E402
+from unitbench import (  # noqa: E402
+    hold_reset_from_time_zero, named_rng, run_unit, start_clock, unit_params, watchdog,
+    with_defaults,
+)
+# unitbench has put tests/fir/model on the path.
+from fir_model import round_saturate, to_signed, to_unsigned  # noqa: E402
 
-PARAMS_ENV = "FIR_UT_PARAMS"
-SET_ENV = "FIR_UT_SET"
 SEED_DIRECTED = 0xFA0D0001
 SEED_RANDOM = 0xFA0D0002
 WATCHDOG_CYCLES = 30000
@@ -40,20 +35,6 @@ PARAMETER_SETS = {
     "l8": {"L": 8},
     "l16_wide": {"L": 16, "BIN": 16, "BCOEFF": 16, "BACC": 40, "BOUT": 20},
 }
-
-
-def unit_params():
-    return FirParams(**json.loads(os.environ[PARAMS_ENV]))
-
-
-def named_rng(seed):
-    return random.Random(seed ^ zlib.crc32(os.environ[SET_ENV].encode()))
-
-
-async def watchdog(clk, max_cycles, name):
-    for _ in range(max_cycles):
-        await RisingEdge(clk)
-    raise AssertionError(f"{name}: watchdog expired after {max_cycles} cycles")
 
 
 class FinalAddModel:
@@ -222,17 +203,14 @@ def idle(gen):
 
 
 async def start_final_add(dut, seed):
-    # Immediate writes land before the first evaluation: reset is low from time zero and
-    # no checker sees the random power-up state.
-    dut.clk.value = Immediate(0)
-    dut.rst_n.value = Immediate(0)
+    hold_reset_from_time_zero(dut)
     params = unit_params()
     rng = named_rng(seed)
     gen = SumGenerator(params, rng)
     bench = FinalAddBench(dut, params)
     bench.drive({"advance": rng.random() < 0.5, "valid": rng.random() < 0.5,
                  "lanes": gen.garbage_lanes(), "qout": gen.qout()})
-    Clock(dut.clk, 10, unit="ns").start(start_high=False)
+    start_clock(dut.clk, start_high=False)
     await RisingEdge(dut.clk)
     await RisingEdge(dut.clk)
     await bench.reset(3)
@@ -333,14 +311,5 @@ async def test_fir_final_add_random(dut):
 
 @pytest.mark.parametrize("set_name", sorted(PARAMETER_SETS))
 def test_fir_final_add_sim(set_name):
-    params = dict(firsim.DEFAULT_PARAMS)
-    params.update(PARAMETER_SETS[set_name])
-    firsim.run_cocotb(
-        "fir_final_add",
-        firsim.unit_sources(["fir_final_add"]),
-        "test_fir_final_add",
-        f"ut2_fir_final_add_{set_name}",
-        params,
-        seed=zlib.crc32(set_name.encode()) & 0x7FFFFFFF,
-        extra_env={PARAMS_ENV: json.dumps(params), SET_ENV: set_name},
-    )
+    run_unit(["fir_final_add"], "fir_final_add", "test_fir_final_add", "ut2_fir_final_add", set_name,
+             with_defaults(PARAMETER_SETS[set_name]))

@@ -7,26 +7,19 @@ it). The lane has no reset and no control state, so the test starts from random 
 and, in place of a reset, restarts the lane in the middle of operation from an arbitrary state.
 """
 
-import json
-import os
-import random
 import sys
-import zlib
 from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
-import firsim  # noqa: E402
-from fir_model import FirParams, to_signed, to_unsigned  # noqa: E402
+from unitbench import named_rng, run_unit, start_clock, unit_params, watchdog, with_defaults  # noqa: E402
+# unitbench has put tests/fir/model on the path.
+from fir_model import to_signed, to_unsigned  # noqa: E402
 
-PARAMS_ENV = "FIR_UT_PARAMS"
-SET_ENV = "FIR_UT_SET"
 SEED_DIRECTED = 0x1A4E0001
 SEED_RANDOM = 0x1A4E0002
 WATCHDOG_CYCLES = 20000
@@ -36,20 +29,6 @@ PARAMETER_SETS = {
     "defaults": {},
     "wide": {"BIN": 16, "BCOEFF": 16, "BACC": 40},
 }
-
-
-def unit_params():
-    return FirParams(**json.loads(os.environ[PARAMS_ENV]))
-
-
-def named_rng(seed):
-    return random.Random(seed ^ zlib.crc32(os.environ[SET_ENV].encode()))
-
-
-async def watchdog(clk, max_cycles, name):
-    for _ in range(max_cycles):
-        await RisingEdge(clk)
-    raise AssertionError(f"{name}: watchdog expired after {max_cycles} cycles")
 
 
 class LaneModel:
@@ -161,7 +140,7 @@ async def start_lane(dut):
     dut.ctl_acc_first_s3.value = 0
     dut.sbuf_rd_data_s1.value = 0
     dut.bank_tap_s1.value = 0
-    Clock(dut.clk, 10, unit="ns").start(start_high=False)
+    start_clock(dut.clk, start_high=False)
     await RisingEdge(dut.clk)
     return params
 
@@ -269,14 +248,5 @@ async def test_fir_lane_random(dut):
 
 @pytest.mark.parametrize("set_name", sorted(PARAMETER_SETS))
 def test_fir_lane_sim(set_name):
-    params = dict(firsim.DEFAULT_PARAMS)
-    params.update(PARAMETER_SETS[set_name])
-    firsim.run_cocotb(
-        "fir_lane",
-        firsim.unit_sources(["fir_lane"]),
-        "test_fir_lane",
-        f"ut2_fir_lane_{set_name}",
-        params,
-        seed=zlib.crc32(set_name.encode()) & 0x7FFFFFFF,
-        extra_env={PARAMS_ENV: json.dumps(params), SET_ENV: set_name},
-    )
+    run_unit(["fir_lane"], "fir_lane", "test_fir_lane", "ut2_fir_lane", set_name,
+             with_defaults(PARAMETER_SETS[set_name]))

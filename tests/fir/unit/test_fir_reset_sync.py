@@ -11,13 +11,11 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
-import firsim  # noqa: E402
+from unitbench import run_unit, start_clock, watchdog  # noqa: E402
 
-CLOCK_PERIOD_NS = 10
 SEED_RANDOM_PULSES = 7101
 SEED_GLITCHES = 7102
 WATCHDOG_CYCLES = 5000
@@ -48,18 +46,13 @@ class ResetSyncModel:
         return self.second
 
 
-async def watchdog(clk, max_cycles, name):
-    await ClockCycles(clk, max_cycles)
-    raise AssertionError(f"{name}: watchdog expired after {max_cycles} cycles")
-
-
 class Bench:
     def __init__(self, dut, name):
         self.dut = dut
         self.name = name
         self.model = ResetSyncModel()
         self.edges = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
+        start_clock(dut.clk)
         cocotb.start_soon(watchdog(dut.clk, WATCHDOG_CYCLES, name))
 
     def check(self, where):
@@ -206,7 +199,7 @@ async def test_random_pulses(dut):
             await bench.reset_and_release()
 
 
-@pytest.mark.parametrize("param_set", ["default"])
-def test_fir_reset_sync_sim(param_set):
-    firsim.run_cocotb("fir_reset_sync", firsim.unit_sources(["fir_reset_sync"]), "test_fir_reset_sync",
-                      f"ut1_fir_reset_sync_{param_set}", {}, seed=7100)
+@pytest.mark.parametrize("set_name", ["default"])
+def test_fir_reset_sync_sim(set_name):
+    run_unit(["fir_reset_sync"], "fir_reset_sync", "test_fir_reset_sync", "ut1_fir_reset_sync", set_name,
+             {}, seed=7100)

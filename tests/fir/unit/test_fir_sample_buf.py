@@ -5,26 +5,22 @@ asynchronously, written only when ctl_buf_wr_en is high at a rising edge, and ea
 read ports is a combinational multiplexer on its registered address.
 """
 
-import json
-import os
 import random
 import sys
 from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
-import firsim  # noqa: E402
+from unitbench import (  # noqa: E402
+    clog2, edge_then_settle, env_params, run_unit, start_clock, watchdog, with_defaults,
+)
 
-CLOCK_PERIOD_NS = 10
-DRIVE_DELAY_PS = 1000
 WATCHDOG_CYCLES = 20000
-PARAM_ENV = "FIR_UT1_PARAMS"
 
-PARAM_SETS = {
+PARAMETER_SETS = {
     "default": {},
     "n33_l4": {"N": 33, "L": 4},
     "n4_l4": {"N": 4, "L": 4},
@@ -37,27 +33,11 @@ RANDOM_PROFILES = {
 }
 
 
-def clog2(value):
-    return max(0, (value - 1).bit_length())
-
-
-async def edge_then_settle(clk):
-    """Rising edge, then a clock-to-output delay: stimulus never moves in an edge's time step."""
-    await RisingEdge(clk)
-    await Timer(DRIVE_DELAY_PS, unit="ps")
-
-
-async def watchdog(clk, max_cycles, name):
-    await ClockCycles(clk, max_cycles)
-    raise AssertionError(f"{name}: watchdog expired after {max_cycles} cycles")
-
-
 class Bench:
     def __init__(self, dut, name, seed):
         self.dut = dut
         self.name = name
-        params = dict(firsim.DEFAULT_PARAMS)
-        params.update(json.loads(os.environ[PARAM_ENV]))
+        params = env_params()
         self.n = params["N"]
         self.lanes = params["L"]
         self.bin_w = params["BIN"]
@@ -73,7 +53,7 @@ class Bench:
         dut.ctl_buf_wr_addr.value = 0
         dut.ctl_buf_wr_data.value = 0
         dut.ctl_buf_rd_addr_s1.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
+        start_clock(dut.clk)
         cocotb.start_soon(watchdog(dut.clk, WATCHDOG_CYCLES, name))
 
     def drive_reads(self, addrs):
@@ -212,10 +192,7 @@ async def test_random_access(dut):
     assert bench.writes > 1000 and bench.same_address_reads > 0, "random access coverage too low"
 
 
-@pytest.mark.parametrize("param_set", list(PARAM_SETS))
-def test_fir_sample_buf_sim(param_set):
-    params = dict(firsim.DEFAULT_PARAMS)
-    params.update(PARAM_SETS[param_set])
-    firsim.run_cocotb("fir_sample_buf", firsim.unit_sources(["fir_sample_buf"]), "test_fir_sample_buf",
-                      f"ut1_fir_sample_buf_{param_set}", params, seed=9100,
-                      extra_env={PARAM_ENV: json.dumps(params)})
+@pytest.mark.parametrize("set_name", list(PARAMETER_SETS))
+def test_fir_sample_buf_sim(set_name):
+    run_unit(["fir_sample_buf"], "fir_sample_buf", "test_fir_sample_buf", "ut1_fir_sample_buf", set_name,
+             with_defaults(PARAMETER_SETS[set_name]), seed=9100)

@@ -6,25 +6,19 @@ flops, and out_data stable while out_valid is high and out_ready low. The upstre
 obeys the AXI4-Stream rules (valid and data held until the handshake).
 """
 
-import json
-import os
 import random
 import sys
 from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
-import firsim  # noqa: E402
+from unitbench import edge_then_settle, env_params, run_unit, start_clock, watchdog  # noqa: E402
 
-CLOCK_PERIOD_NS = 10
-DRIVE_DELAY_PS = 1000
 WATCHDOG_CYCLES = 20000
 DEPTH = 2
-PARAM_ENV = "FIR_UT1_PARAMS"
 
 # Named seeds of the random cases: (seed, probability of offering a beat, of out_ready).
 RANDOM_PROFILES = {
@@ -67,22 +61,11 @@ class SkidModel:
         return push, popped
 
 
-async def edge_then_settle(clk):
-    """Rising edge, then a clock-to-output delay: stimulus never moves in an edge's time step."""
-    await RisingEdge(clk)
-    await Timer(DRIVE_DELAY_PS, unit="ps")
-
-
-async def watchdog(clk, max_cycles, name):
-    await ClockCycles(clk, max_cycles)
-    raise AssertionError(f"{name}: watchdog expired after {max_cycles} cycles")
-
-
 class Bench:
     def __init__(self, dut, name, seed):
         self.dut = dut
         self.name = name
-        self.params = json.loads(os.environ[PARAM_ENV])
+        self.params = env_params()
         self.width = self.params["WIDTH"]
         self.rng = random.Random(seed)
         self.model = SkidModel(self.width)
@@ -97,7 +80,7 @@ class Bench:
         dut.in_valid.value = 0
         dut.in_data.value = 0
         dut.out_ready.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
+        start_clock(dut.clk)
         cocotb.start_soon(watchdog(dut.clk, WATCHDOG_CYCLES, name))
 
     def observe(self):
@@ -304,7 +287,5 @@ async def test_random_traffic(dut):
 
 @pytest.mark.parametrize("width", [8, 13])
 def test_fir_skid_buf_sim(width):
-    params = {"WIDTH": width}
-    firsim.run_cocotb("fir_skid_buf", firsim.unit_sources(["fir_skid_buf"]), "test_fir_skid_buf",
-                      f"ut1_fir_skid_buf_w{width}", params, seed=8100 + width,
-                      extra_env={PARAM_ENV: json.dumps(params)})
+    run_unit(["fir_skid_buf"], "fir_skid_buf", "test_fir_skid_buf", "ut1_fir_skid_buf", f"w{width}",
+             {"WIDTH": width}, seed=8100 + width)

@@ -9,27 +9,23 @@ swap_ok. Every output is compared every cycle under random s_axis gaps, random a
 (driven through fa_res_valid and outbuf_ready) and bank_qout changes at legal swap edges.
 """
 
-import json
-import os
 import random
 import sys
 from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
-import firsim  # noqa: E402
+from unitbench import (  # noqa: E402
+    clog2, edge_then_settle, env_params, run_unit, start_clock, watchdog, with_defaults,
+)
 
-CLOCK_PERIOD_NS = 10
-DRIVE_DELAY_PS = 1000
 WATCHDOG_CYCLES = 40000
 INBUF_DEPTH = 2
-PARAM_ENV = "FIR_UT1_PARAMS"
 
-PARAM_SETS = {
+PARAMETER_SETS = {
     "default": {},
     "n33_l4": {"N": 33, "L": 4},
     "n4_l4": {"N": 4, "L": 4},
@@ -78,10 +74,6 @@ IDLE_STABLE = [name for name in OUTPUTS if name not in ("ctl_advance", "ctl_swap
 FLOP_OUTPUTS = ["s_axis_tready", "ctl_buf_wr_addr", "ctl_buf_wr_data", "ctl_buf_rd_addr_s1",
                 "ctl_next_pass_s0", "ctl_valid_s1", "ctl_pass_idx_s1", "ctl_sum_valid_s4",
                 "ctl_sum_qout_s4"]
-
-
-def clog2(value):
-    return max(0, (value - 1).bit_length())
 
 
 class Config:
@@ -220,17 +212,6 @@ class StreamCtlModel:
         return handshake
 
 
-async def edge_then_settle(clk):
-    """Rising edge, then a clock-to-output delay: stimulus never moves in an edge's time step."""
-    await RisingEdge(clk)
-    await Timer(DRIVE_DELAY_PS, unit="ps")
-
-
-async def watchdog(clk, max_cycles, name):
-    await ClockCycles(clk, max_cycles)
-    raise AssertionError(f"{name}: watchdog expired after {max_cycles} cycles")
-
-
 class StallPattern:
     """Random stall episodes of 1..max_len cycles starting with probability start_prob."""
 
@@ -253,8 +234,7 @@ class Bench:
     def __init__(self, dut, name, seed):
         self.dut = dut
         self.name = name
-        params = dict(firsim.DEFAULT_PARAMS)
-        params.update(json.loads(os.environ[PARAM_ENV]))
+        params = env_params()
         self.cfg = Config(params)
         self.model = StreamCtlModel(self.cfg)
         self.rng = random.Random(seed)
@@ -271,7 +251,7 @@ class Bench:
         self.handles = {signal: getattr(dut, signal) for signal in OUTPUTS}
         dut.rst_n.value = 0
         self.apply_inputs()
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PERIOD_NS, unit="ns").start())
+        start_clock(dut.clk)
         cocotb.start_soon(watchdog(dut.clk, WATCHDOG_CYCLES, name))
 
     def hit(self, point):
@@ -577,10 +557,7 @@ async def test_random(dut):
         "reset_mid_operation"])
 
 
-@pytest.mark.parametrize("param_set", list(PARAM_SETS))
-def test_fir_stream_ctl_sim(param_set):
-    params = dict(firsim.DEFAULT_PARAMS)
-    params.update(PARAM_SETS[param_set])
-    firsim.run_cocotb("fir_stream_ctl", firsim.unit_sources(["fir_stream_ctl", "fir_skid_buf"]),
-                      "test_fir_stream_ctl", f"ut1_fir_stream_ctl_{param_set}", params, seed=5100,
-                      extra_env={PARAM_ENV: json.dumps(params)})
+@pytest.mark.parametrize("set_name", list(PARAMETER_SETS))
+def test_fir_stream_ctl_sim(set_name):
+    run_unit(["fir_stream_ctl", "fir_skid_buf"], "fir_stream_ctl", "test_fir_stream_ctl",
+             "ut1_fir_stream_ctl", set_name, with_defaults(PARAMETER_SETS[set_name]), seed=5100)
