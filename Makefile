@@ -17,8 +17,10 @@ ELAB_SETS    := defaults: n33_l4:N=33,L=4
 .PHONY: all lint test elab clean
 all: lint test elab
 
-# Layout on ASAP7 (make pnr): run outside the per-landing CI, needs FLOW_HOME.
+# Layout on ASAP7 and the gate-level checks of its netlist (make pnr): run outside the
+# per-landing CI, need FLOW_HOME.
 include flow/fir/pnr.mk
+include tests/fir/gate/gate.mk
 
 lint:
 	@for set in $(LINT_SETS); do \
@@ -36,7 +38,7 @@ lint:
 	done
 
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider tests/fir
+	$(PYTHON) -m pytest -q -p no:cacheprovider tests/fir --ignore=tests/fir/gate
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -51,4 +53,4 @@ elab:
 	done
 
 clean:
-	rm -rf $(BUILD)/sim $(BUILD)/elab $(BUILD)/pnr
+	rm -rf $(BUILD)/sim $(BUILD)/elab $(BUILD)/pnr $(BUILD)/gate

@@ -1,6 +1,7 @@
 # Layout of the FIR core on ASAP7, included from the top Makefile. `pnr` copies the RTL and
 # this folder out of the tree, runs the OpenROAD flow through detailed route, then `pnr-check`
-# fails unless every net is routed without DRC violations and both corners meet setup and hold.
+# fails unless every net is routed without DRC violations and both corners meet setup and hold;
+# last, the synthesised netlist runs the gate-level checks (tests/fir/gate).
 PNR_MK     := $(abspath $(lastword $(MAKEFILE_LIST)))
 PNR_ROOT   := $(abspath $(dir $(PNR_MK))/../..)
 PNR_DIR    := $(PNR_ROOT)/build/pnr
@@ -51,6 +52,7 @@ pnr:
 	cd $(PNR_ROOT) && cp --parents $(PNR_SRCS) rtl/fir/*.vh flow/fir/* $(PNR_DIR)
 	$(PNR_FLOW) route
 	$(MAKE) -f $(PNR_MK) pnr-check
+	$(MAKE) -f $(PNR_ROOT)/tests/fir/gate/gate.mk gate-sim
 
 pnr-check: export PNR_CHECK_TCL := $(PNR_CHECK_TCL)
 pnr-check:

@@ -36,6 +36,7 @@ Verilator, slang, Yosys and Icarus.
 | tests/fir/unit/ | a cocotb unit test per unit |
 | tests/fir/top/ | the top-level cocotb testbench |
 | tests/fir/elab/ | tests that each illegal parameter set fails to elaborate |
+| tests/fir/gate/ | the gate-level checks of the synthesised netlist (run by `make pnr`) |
 | tests/fir/common/ | the shared cocotb-on-Verilator runner |
 | doc/fir/ | specification, integration guide, test plan |
 
@@ -60,7 +61,10 @@ make lint test elab   # the test command
   defaults through detailed route on ASAP7 in `build/pnr` with `flow/fir/config.mk` and
   `flow/fir/constraint.sdc` (300 MHz, 40 % of the cycle as input and output delay on every port),
   then fails unless every net is routed, the router reports no DRC violation and setup and hold
-  slack are non-negative at the WC and BC corners.
+  slack are non-negative at the WC and BC corners. Last, the synthesised netlist runs on Icarus
+  with the platform's RVT cell models (`make gate-sim`): a reset from X with every control output
+  known and the readies rising on the third edge, and one program-and-stream test bit-exact
+  against the model.
 
 ## Measured figures
 
@@ -70,6 +74,7 @@ make lint test elab   # the test command
 | latency, idle engine | P + K, K at most 8 | 15 at the defaults (K = 7), 16 at N = 33 L = 4, 8 at N = L = 4, 14 at L = 1 | `make test` (same test) |
 | SQNR against lfilter, three tap sets | within 1 dB of the reference document's expression | within 0.35 dB at every top-level parameter set | `make test` (tests/fir/top `test_sqnr_design_sets`, tests/fir/model) |
 | datapath toggles with s_axis idle | 0 | 0 over 200 idle cycles, every signal of the design | `make test` (tests/fir/top `test_zero_toggles_idle`) |
+| synthesised netlist from X in Icarus | every control output known through reset; one top-level test bit-exact | both pass: readies rise on the third edge, 500 outputs match the model | `make gate-sim` (part of `make pnr`) |
 | layout at 300 MHz on ASAP7, defaults | no negative slack at WC and BC, routed, no DRC | worst setup slack +1441 ps (WC), worst hold slack +11.2 ps (BC), every net routed, 0 DRC violations, 14,262 cells, 1,806 um2 | `make pnr` |
 
 
@@ -78,8 +83,6 @@ make lint test elab   # the test command
 Every feature not yet built, failing test, missed target and known weakness, one line each.
 
 - Not yet built: the coverage, formal and mutants targets.
-- Not yet built: the gate-level checks of a release (the synthesised netlist through one top-level
-  test, and a run from X in Icarus showing every control output known after reset).
 - Stalls land only at pass indices 0..min(P-1, 3+T): `advance` falls only when a result reaches the
   round stage with the output buffer full (specification, "Stall in the middle of a pass"). At the
   defaults passes 5..7, and at N = 33 L = 4 passes 5..8 (the ragged pass among them) can never be
