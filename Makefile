@@ -22,6 +22,9 @@ all: lint test elab
 include flow/fir/pnr.mk
 include tests/fir/gate/gate.mk
 
+# Mutation check (make mutants): deliberate one-line RTL faults on copies of the tree.
+include tests/fir/mutants/mutants.mk
+
 lint:
 	@for set in $(LINT_SETS); do \
 	  name=$${set%%:*}; over=$${set#*:}; \
@@ -53,4 +56,4 @@ elab:
 	done
 
 clean:
-	rm -rf $(BUILD)/sim $(BUILD)/elab $(BUILD)/pnr $(BUILD)/gate
+	rm -rf $(BUILD)/sim $(BUILD)/elab $(BUILD)/pnr $(BUILD)/gate $(BUILD)/mutants
