@@ -22,7 +22,9 @@ all: lint test elab
 include flow/fir/pnr.mk
 include tests/fir/gate/gate.mk
 
-# Mutation check (make mutants): deliberate one-line RTL faults on copies of the tree.
+# Formal proofs of the control units (make formal) and the mutation check (make mutants):
+# deliberate one-line RTL faults on copies of the tree.
+include formal/fir/formal.mk
 include tests/fir/mutants/mutants.mk
 
 lint:
@@ -56,4 +58,4 @@ elab:
 	done
 
 clean:
-	rm -rf $(BUILD)/sim $(BUILD)/elab $(BUILD)/pnr $(BUILD)/gate $(BUILD)/mutants
+	rm -rf $(BUILD)/sim $(BUILD)/elab $(BUILD)/pnr $(BUILD)/gate $(BUILD)/mutants $(BUILD)/formal

@@ -16,7 +16,11 @@ module fir_commit_check_chk #(
     input logic                ctl_swap_ok,
     input logic                cc_busy,
     input logic                cc_rejected,
-    input logic                cc_swap
+    input logic                cc_swap,
+    // The state register decoded with the unit's own named states, in the bind.
+    input logic                cc_in_idle,
+    input logic                cc_in_check,
+    input logic                cc_in_pending
 );
 
   `include "fir_params.vh"
@@ -139,6 +143,23 @@ module fir_commit_check_chk #(
   c_swap_waits :
   cover property (cc_busy && chk_busy_cnt >= CHK_PENDING && !ctl_swap_ok);
 
+  // State-level forms of the properties that the formal harness proves on cc_state.
+  a_state_legal :
+  assert property ($onehot({cc_in_idle, cc_in_check, cc_in_pending}))
+  else $error("fir_commit_check: the state is not one of IDLE, CHECK, SWAP_PENDING");
+
+  a_busy_state :
+  assert property (cc_busy == !cc_in_idle)
+  else $error("fir_commit_check: busy is not state != IDLE");
+
+  a_check_span :
+  assert property (cc_in_check == (cc_busy && chk_busy_cnt <= CHK_LAST_CHECK))
+  else $error("fir_commit_check: CHECK is not exactly the N+2 cycles after the start");
+
+  a_swap_state :
+  assert property (cc_swap == (cc_in_pending && ctl_swap_ok))
+  else $error("fir_commit_check: swap is not SWAP_PENDING and swap_ok");
+
   c_reject_then_accept :
   cover property (cc_rejected && cc_swap);
 
@@ -159,7 +180,10 @@ bind fir_commit_check fir_commit_check_chk #(
     .ctl_swap_ok      (ctl_swap_ok),
     .cc_busy          (cc_busy),
     .cc_rejected      (cc_rejected),
-    .cc_swap          (cc_swap)
+    .cc_swap          (cc_swap),
+    .cc_in_idle       (cc_state == IDLE),
+    .cc_in_check      (cc_state == CHECK),
+    .cc_in_pending    (cc_state == SWAP_PENDING)
 );
 
 `default_nettype wire

@@ -1,0 +1,220 @@
+=============================
+dovetail-fir: formal proofs
+=============================
+
+.. contents::
+   :local:
+   :depth: 1
+
+SymbiYosys proves the key control properties of four units, without a bound:
+the commit check, the skid buffer, the stream control and the AXI4-Lite
+register file. ``make formal`` (the fragment ``formal/fir/formal.mk``) runs
+every task of every ``formal/fir/*.sby`` into ``build/formal/<file>_<task>/``,
+writes ``build/formal/summary.txt`` and fails unless every task ends PASS: a
+failed, undecided (UNKNOWN), erroring or timed-out proof, or an unreached cover
+point, fails the target. The whole run takes about 80 s.
+
+Method
+======
+
+Each unit has one harness, ``formal/fir/<unit>_formal.sv``, that instantiates
+it, leaves its inputs free apart from the assumptions below, and rebuilds what
+the unit's checker rebuilds (the reference FIFO, the busy-cycle count, the
+reference lane pipeline, the open-transaction counts). Every property is an
+immediate assertion in an ``always @(*)`` block, guarded by ``if``; ``$past``
+is a registered copy (``f_prev_*``), and a property over two cycles is
+checked only when reset was released in both, as the checkers' ``disable
+iff`` does. Reset is assumed asserted in the first cycle and is free
+afterwards, so resets in the middle of operation are explored too. The
+sources are read with ``read_slang``; the harnesses read the few internal
+registers that the checkers are bound to or that an induction needs by
+hierarchical reference.
+
+Engines: ``abc pdr`` (property-directed reachability, which finds its own
+inductive invariant) for the skid buffer, the stream control and the register
+file; ``smtbmc yices`` k-induction for the commit check, whose walk lemmas make
+it inductive, and again for the skid buffer as a cross-check of the engines.
+
+==================  ==================================================  ============  ====================
+harness             parameter sets (task)                               engine        depth / PDR frames
+==================  ==================================================  ============  ====================
+fir_skid_buf        WIDTH = 8 (w8_pdr), 16 (w16_pdr)                    abc pdr       5 frames
+fir_skid_buf        WIDTH = 8 (w8_kind)                                 k-induction   4
+fir_commit_check    N=4 BIN=8 BCOEFF=12 BACC=20 (n4_kind)               k-induction   10
+fir_commit_check    N=5 BIN=3 BCOEFF=3 BACC=6 BOUT=3 L=2 (n5_kind)      k-induction   11
+fir_commit_check    N=8 BIN=8 BCOEFF=12 BACC=20 (n8_kind)               k-induction   4
+fir_stream_ctl      defaults, N=32 L=4, P=8 R=4 (defaults_pdr)          abc pdr       39 frames
+fir_stream_ctl      N=33 L=4, P=9 R=1 (n33_l4_pdr)                      abc pdr       35 frames
+fir_axil_regs       N=4 (n4_pdr), N=3 (n3_pdr), default widths          abc pdr       6 frames
+==================  ==================================================  ============  ====================
+
+One cover task per harness (``n4_cover``, ``w8_cover``, ``n33_l4_cover``,
+``n4_cover``; smtbmc, bounded) must reach every ``c_*`` cover point of the
+harness, so that no proof passes because its antecedents cannot happen: an
+accepted swap, a rejection and a rejection followed by an accepted commit; a
+full skid buffer and a pop from it; a stall at the last pass, the ragged
+last-pass mask and back-to-back outputs at N = 33, L = 4; a commit start, a
+write answered SLVERR while locked, a held B and a held R.
+
+The commit-check sets lower BACC so that both verdicts are reachable (at the
+default widths every set of eight or fewer taps is accepted); N = 5 has an
+index that wraps below 2^AW, N = 3 leaves most of the COEFF page unmapped.
+
+Assumptions
+===========
+
+Only what another unit guarantees, and each of those is itself proved or
+checked:
+
+* commit check: a commit start only while not busy (the register file's
+  ``f_commit_not_busy``, and ``a_start_when_idle`` in simulation); the shadow
+  taps stable on the edge after a cycle with busy or a commit start (the
+  register file's ``f_shadow_locked``, and ``a_shadow_locked`` of
+  ``fir_commit_check_chk`` in simulation);
+* register file: busy rises only on the cycle after a commit start (the
+  commit check's ``f_busy_from_start``). The AXI4-Lite master is free: no
+  protocol rule of the master side is assumed;
+* skid buffer and stream control: none (any traffic, any ``fa_res_valid``,
+  ``outbuf_ready`` and active Qout).
+
+Neither guarantee used by the other side depends on that side's assumption, so
+the two proofs do not lean on each other in a circle.
+
+Properties and their checker assertions
+=======================================
+
+Each formal property ``f_x`` is the same condition as the concurrent
+assertion in the checker that every Verilator test runs.
+
+fir_skid_buf (``fir_skid_buf_chk``)
+-----------------------------------
+
+=======================  ===================  ===========================================
+formal                   checker              property
+=======================  ===================  ===========================================
+f_count_range            a_count_range        occupancy 0..2
+f_no_push_when_full      a_no_push_when_full  in_ready only with fewer than two entries
+f_in_ready               a_in_ready           in_ready == fewer than two (from the edge
+                                              after the release)
+f_out_valid              a_out_valid          out_valid == at least one entry
+f_out_data               a_out_data           out_data is the oldest entry (order kept)
+f_out_stable             a_out_stable         output held while stalled
+f_head_gated             a_head_gated         head loads only on a push or a pop
+f_empty_at_release       a_empty_at_release   empty when reset releases
+=======================  ===================  ===========================================
+
+fir_commit_check (``fir_commit_check_chk``)
+-------------------------------------------
+
+=======================  ===================  ===========================================
+formal                   checker              property
+=======================  ===================  ===========================================
+f_start_sets_busy        a_start_sets_busy    a commit start sets busy
+f_busy_from_start        a_busy_from_start    busy rises only after a commit start
+f_reject_time            a_reject_time        a rejection ends exactly N+2 CHECK cycles
+f_swap_not_early         a_swap_not_early     no swap before the N+2 CHECK cycles end
+f_swap_pending           a_swap_pending       after them: accepted set, swap == swap_ok
+f_swap_when_ok           a_swap_when_ok       swap only while busy and with swap_ok
+f_swap_ends_busy         a_swap_ends_busy     idle after the swap
+f_verdict                a_verdict            verdict == sum abs(b_i) < 2^(BACC-BIN)
+f_rejected_at_end        a_rejected_at_end    REJECTED changes only when busy falls
+f_rejected_set           a_rejected_set       a check ending without swap sets REJECTED
+f_rejected_clear         a_rejected_clear     a swap clears REJECTED
+f_idle_at_release        a_idle_at_release    idle when reset releases
+=======================  ===================  ===========================================
+
+=======================  ===================  ===========================================
+formal                   checker              property (state level, on ``cc_state``)
+=======================  ===================  ===========================================
+f_state_legal            a_state_legal        the state is IDLE, CHECK or SWAP_PENDING
+f_busy_state             a_busy_state         busy == state != IDLE
+f_check_span             a_check_span         CHECK exactly in busy cycles 0..N+1
+f_swap_state             a_swap_state         swap == SWAP_PENDING and swap_ok
+=======================  ===================  ===========================================
+
+The checker sees the state through its bind, decoded with the unit's own
+named states (``cc_in_idle``, ``cc_in_check``, ``cc_in_pending``).
+
+fir_stream_ctl (``fir_stream_ctl_chk``)
+---------------------------------------
+
+==========================  ==========================  ========================================
+formal                      checker                     property
+==========================  ==========================  ========================================
+f_advance                   a_advance                   advance == !(result held and full)
+f_swap_ok                   a_swap_ok                   swap_ok == advance and next pass 0
+f_next_pass_range           a_next_pass_range           next pass < P
+f_pass_idx_range            a_pass_idx_range            issued pass index < P
+f_issue_next                a_issue_next                a started output issues its next pass
+f_issue_first               a_issue_first               admission issues pass 0
+f_issue_idle                a_issue_idle                no pass without an admitted sample
+f_idle_holds                a_idle_holds                pass index, addresses hold when idle
+f_stall_holds               a_stall_holds               every stage holds while advance is low
+f_in_count_range            a_in_count_range            input buffer 0..2
+f_tready                    a_tready                    tready == free entry (after release)
+f_tready_not_full           a_tready_not_full           no tready when full
+f_admit_needs_sample        a_admit_needs_sample        write only with a waiting sample
+f_admit_at_boundary         a_admit_at_boundary         write only with advance at pass 0
+f_admit_no_idle             a_admit_no_idle             a waiting sample is admitted at once
+f_admit_data                a_admit_data                the oldest sample is written
+f_wr_addr                   a_wr_addr                   write address = pointer, +1 mod N
+f_wr_addr_range             a_wr_addr_range             write address < N
+g_lane[j].f_rd_addr         g_lane[j].a_rd_addr         lane j reads (w - p*L - j) mod N
+g_lane[j].f_rd_addr_range   g_lane[j].a_rd_addr_range   read address < N
+f_fetch_en                  a_fetch_en                  mask: lanes 0..R-1 in the last pass,
+                                                        all lanes otherwise, gated by advance
+f_mult_en                   a_mult_en                   the fetched mask, one stage on
+f_acc_en                    a_acc_en                    the multiplied mask, one stage on
+f_enables_need_advance      a_enables_need_advance      no lane enable without advance
+f_acc_first                 a_acc_first                 acc_first marks pass 0
+f_sum_valid                 a_sum_valid                 sum_valid after the last pass
+f_sum_qout                  a_sum_qout                  token Qout = active Qout at last fetch
+f_idle_at_release           a_idle_at_release           pipeline empty when reset releases
+==========================  ==========================  ========================================
+
+fir_axil_regs (``fir_axil_chk`` inside ``fir_axil_regs_chk``, and ``fir_axil_regs_chk``)
+------------------------------------------------------------------------------------------
+
+==========================  ==========================  ========================================
+formal                      checker                     property
+==========================  ==========================  ========================================
+f_b_after_aw_w              a_b_after_aw_w              B only after AW and W
+f_r_after_ar                a_r_after_ar                R only after AR
+f_one_aw                    a_one_aw                    one write address outstanding
+f_one_w                     a_one_w                     one write data beat outstanding
+f_one_ar                    a_one_ar                    one read outstanding
+f_open_range                a_open_range                never more than one of each open
+f_b_valid_held              a_b_valid_held              BVALID held until BREADY
+f_b_stable                  a_b_stable                  BRESP stable while held
+f_r_valid_held              a_r_valid_held              RVALID held until RREADY
+f_r_stable                  a_r_stable                  RDATA, RRESP stable while held
+f_bresp_legal               a_bresp_legal               BRESP only OKAY or SLVERR
+f_rresp_legal               a_rresp_legal               RRESP only OKAY or SLVERR
+f_w_after_b                 a_w_after_b                 AW, W taken only after the B handshake
+f_ar_after_r                a_ar_after_r                AR taken only after the R handshake
+f_b_timing_low              a_b_timing (first cycle)    BVALID low in the cycle after AW and W
+                                                        are both accepted ...
+f_b_timing_high             a_b_timing (second cycle)   ... and high in the next: the write
+                                                        executes on the edge after both held
+f_r_timing_low              a_r_timing (first cycle)    RVALID low after the AR handshake ...
+f_r_timing_high             a_r_timing (second cycle)   ... and high on the next edge
+f_shadow_locked             a_shadow_locked             shadow unchanged after a cycle with
+                                                        busy, a commit start or the OKAY B of
+                                                        a COMMIT.START write
+f_commit_pulse              a_commit_pulse              commit start is one cycle long
+f_commit_not_busy           a_commit_not_busy           no commit start while busy
+f_idle_at_release           a_idle_at_release           idle when reset releases
+==========================  ==========================  ========================================
+
+Induction lemmas
+================
+
+Facts about internal registers that make a proof inductive. They are proved
+with the rest and are not specification properties, so they have no checker
+counterpart:
+
+* ``fir_skid_buf_formal.f_second_data``: with two entries the second data
+  register holds the reference's second entry (needed by k-induction only);
+* ``fir_commit_check_formal.f_walk_*``: in busy cycle c of CHECK the walk has
+  selected taps 0..c-1 and added taps 0..c-2 (index, done flag, tap valid,
+  selected tap, partial sum of abs(b_i)); outside CHECK it rests at zero.

@@ -1,0 +1,222 @@
+// Formal harness of fir_commit_check: the busy span and its N+2-cycle walk, the verdict
+// against sum |b_i| < 2^(BACC-BIN), the swap only at an output boundary, REJECTED updates.
+// The inputs follow the register file's guarantees: a commit start only while not busy, and
+// the shadow taps stable while locked (busy or start). Each assertion mirrors one in
+// fir_commit_check_chk; the state-level ones and the walk lemmas read the unit's registers.
+module fir_commit_check_formal #(
+    parameter N      = 4,   // taps
+    parameter BIN    = 8,   // input sample width, signed
+    parameter BCOEFF = 12,  // tap width, signed
+    parameter BACC   = 20,  // accumulator width
+    parameter BOUT   = 12,  // output sample width, signed
+    parameter L      = 4    // MAC lanes
+) (
+    input wire                clk,
+    input wire                rst_n,
+    input wire                regs_commit_start,
+    input wire [N*BCOEFF-1:0] regs_shadow_taps,
+    input wire                ctl_swap_ok
+);
+
+  localparam [1:0] IDLE = 2'd0;
+  localparam [1:0] CHECK = 2'd1;
+  localparam [1:0] SWAP_PENDING = 2'd2;
+  localparam F_CNT_W = 10;
+  localparam [F_CNT_W-1:0] F_CNT_MAX = {F_CNT_W{1'b1}};
+  localparam [F_CNT_W-1:0] F_LAST_CHECK = N + 1;  // busy cycles 0..N+1 are the walk
+  localparam [F_CNT_W-1:0] F_PENDING = N + 2;
+  localparam [63:0] F_BOUND = 64'd1 << (BACC - BIN);
+
+  wire cc_busy;
+  wire cc_rejected;
+  wire cc_swap;
+
+  fir_commit_check #(
+      .N     (N),
+      .BIN   (BIN),
+      .BCOEFF(BCOEFF),
+      .BACC  (BACC),
+      .BOUT  (BOUT),
+      .L     (L)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .regs_commit_start(regs_commit_start),
+      .regs_shadow_taps (regs_shadow_taps),
+      .ctl_swap_ok      (ctl_swap_ok),
+      .cc_busy          (cc_busy),
+      .cc_rejected      (cc_rejected),
+      .cc_swap          (cc_swap)
+  );
+
+  // Reset is asserted in the first cycle; afterwards it is free.
+  reg f_first = 1'b1;
+
+  always @(posedge clk) begin
+    f_first <= 1'b0;
+  end
+
+  // Registered copies standing in for $past.
+  reg f_prev_rst_n = 1'b0;
+  reg f_prev_lock;
+  reg f_prev_start;
+  reg f_prev_busy;
+  reg f_prev_swap;
+  reg f_prev_rejected;
+  reg f_prev_accept;
+  reg [N*BCOEFF-1:0] f_prev_taps;
+  reg [F_CNT_W-1:0] f_prev_cnt;
+
+  wire f_live = rst_n;
+  wire f_live2 = rst_n && f_prev_rst_n;
+  wire f_release = rst_n && !f_prev_rst_n;
+
+  // Environment: the register file starts a commit only while not busy, and locks the
+  // shadow (no write takes effect) from the start pulse until busy clears.
+  always @(*) begin
+    if (f_first) begin
+      assume (!rst_n);
+    end
+    if (f_live) begin
+      assume (!regs_commit_start || !cc_busy);
+    end
+    if (f_live2 && f_prev_lock) begin
+      assume (regs_shadow_taps == f_prev_taps);
+    end
+  end
+
+  // Busy cycles since the commit start, saturating.
+  reg [F_CNT_W-1:0] f_cnt;
+
+  // Reference verdict: sum of |b_i| over the shadow taps, in a width that cannot wrap, and
+  // the partial sum of the taps the walk has added so far (for the walk lemmas).
+  localparam F_SUM_W = BCOEFF + $clog2(N) + 1;
+  reg [F_SUM_W-1:0] f_abs_sum;
+  reg [F_SUM_W-1:0] f_walk_sum;
+  reg [BCOEFF-1:0] f_tap;
+  reg [BCOEFF-1:0] f_abs;
+  reg [BCOEFF-1:0] f_walk_tap;
+  reg [F_CNT_W-1:0] f_walk_added;  // taps added into the walk sum
+  integer tap_idx;
+
+  always @(*) begin
+    f_abs_sum  = {F_SUM_W{1'b0}};
+    f_walk_sum = {F_SUM_W{1'b0}};
+    f_walk_tap = {BCOEFF{1'b0}};
+    if (f_cnt == {F_CNT_W{1'b0}}) begin
+      f_walk_added = {F_CNT_W{1'b0}};
+    end else if (f_cnt <= N) begin
+      f_walk_added = f_cnt - 1'b1;
+    end else begin
+      f_walk_added = N;
+    end
+    for (tap_idx = 0; tap_idx < N; tap_idx = tap_idx + 1) begin
+      f_tap = regs_shadow_taps[tap_idx*BCOEFF+:BCOEFF];
+      f_abs = f_tap[BCOEFF-1] ? (~f_tap + 1'b1) : f_tap;  // |-2^(BCOEFF-1)| still fits
+      f_abs_sum = f_abs_sum + f_abs;
+      if (tap_idx < f_walk_added) begin
+        f_walk_sum = f_walk_sum + f_abs;
+      end
+      if (tap_idx == f_walk_added) begin
+        f_walk_tap = f_tap;
+      end
+    end
+  end
+
+  wire f_accept = f_abs_sum < F_BOUND;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_cnt <= {F_CNT_W{1'b0}};
+    end else if (regs_commit_start) begin
+      f_cnt <= {F_CNT_W{1'b0}};
+    end else if (cc_busy && f_cnt != F_CNT_MAX) begin
+      f_cnt <= f_cnt + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    f_prev_rst_n    <= rst_n;
+    f_prev_lock     <= cc_busy || regs_commit_start;
+    f_prev_start    <= regs_commit_start;
+    f_prev_busy     <= cc_busy;
+    f_prev_swap     <= cc_swap;
+    f_prev_rejected <= cc_rejected;
+    f_prev_accept   <= f_accept;
+    f_prev_taps     <= regs_shadow_taps;
+    f_prev_cnt      <= f_cnt;
+  end
+
+  wire f_fell_busy = !cc_busy && f_prev_busy;
+  wire f_rose_busy = cc_busy && !f_prev_busy;
+  wire [1:0] f_state = dut.cc_state;
+
+  always @(*) begin
+    if (f_live) begin
+      // Busy and swap.
+      if (f_rose_busy) begin
+        f_busy_from_start : assert (f_prev_start);
+      end
+      if (f_fell_busy && !f_prev_swap) begin
+        f_reject_time : assert (f_prev_cnt == F_LAST_CHECK);
+        f_rejected_set : assert (cc_rejected);
+      end
+      if (cc_swap) begin
+        f_swap_not_early : assert (f_cnt >= F_PENDING);
+        f_swap_when_ok : assert (cc_busy && ctl_swap_ok);
+      end
+      if (cc_busy && f_cnt >= F_PENDING) begin
+        f_swap_pending : assert (f_accept && (cc_swap == ctl_swap_ok));
+      end
+      if (f_fell_busy) begin
+        f_verdict : assert (f_prev_swap == f_prev_accept);
+      end
+      if (cc_rejected != f_prev_rejected) begin
+        f_rejected_at_end : assert (f_fell_busy);
+      end
+      // State level: busy is state != IDLE, the walk is exactly the N+2 cycles in CHECK,
+      // and the swap is SWAP_PENDING with swap_ok.
+      f_state_legal : assert (f_state == IDLE || f_state == CHECK || f_state == SWAP_PENDING);
+      f_busy_state : assert (cc_busy == (f_state != IDLE));
+      f_check_span : assert ((f_state == CHECK) == (cc_busy && f_cnt <= F_LAST_CHECK));
+      f_swap_state : assert (cc_swap == (f_state == SWAP_PENDING && ctl_swap_ok));
+      // Walk lemmas (induction strengthening): in busy cycle c of CHECK the walk has
+      // selected taps 0..c-1 and added taps 0..c-2; outside CHECK it rests at zero.
+      if (f_state == CHECK) begin
+        f_walk_idx : assert (dut.cc_idx == ((f_cnt == 0 || f_cnt >= N) ? 0 : f_cnt));
+        f_walk_done : assert (dut.cc_select_done == (f_cnt >= N));
+        f_walk_valid : assert (dut.cc_tap_valid == (f_cnt != 0 && f_cnt <= N));
+        f_walk_sum_ok : assert (dut.cc_sum == f_walk_sum);
+        if (dut.cc_tap_valid) begin
+          f_walk_tap_ok : assert (dut.cc_tap == f_walk_tap);
+        end
+      end else begin
+        f_walk_rest :
+        assert (dut.cc_idx == 0 && !dut.cc_select_done && !dut.cc_tap_valid && dut.cc_sum == 0);
+      end
+    end
+    if (f_live2) begin
+      if (f_prev_start) begin
+        f_start_sets_busy : assert (cc_busy);
+      end
+      if (f_prev_swap) begin
+        f_swap_ends_busy : assert (!cc_busy && !cc_swap);
+        f_rejected_clear : assert (!cc_rejected);
+      end
+    end
+    if (f_release) begin
+      f_idle_at_release : assert (!cc_busy && !cc_rejected && !cc_swap);
+    end
+  end
+
+  // Reachability of the proved behaviour (cover tasks): an accepted set swaps, a set is
+  // rejected, and a rejection is followed by an accepted commit.
+  always @(*) begin
+    if (f_live) begin
+      c_accept : cover (cc_swap);
+      c_reject : cover (f_fell_busy && !f_prev_swap);
+      c_reject_then_accept : cover (cc_rejected && cc_swap);
+    end
+  end
+
+endmodule
