@@ -15,15 +15,17 @@ LINT_SETS    := defaults: n33_l4:N=33,L=4 n4_l4:N=4,L=4 n8_l1:N=8,L=1
 ELAB_SETS    := defaults: n33_l4:N=33,L=4
 
 .PHONY: all lint test elab clean
-all: lint test elab
+all: lint test elab coverage formal mutants
 
 # Layout on ASAP7 and the gate-level checks of its netlist (make pnr): run outside the
 # per-landing CI, need FLOW_HOME.
 include flow/fir/pnr.mk
 include tests/fir/gate/gate.mk
 
-# Formal proofs of the control units (make formal) and the mutation check (make mutants):
-# deliberate one-line RTL faults on copies of the tree.
+# Line and branch coverage of the RTL (make coverage), formal proofs of the control units
+# (make formal) and the mutation check (make mutants: deliberate one-line RTL faults on copies
+# of the tree).
+include tests/fir/coverage/coverage.mk
 include formal/fir/formal.mk
 include tests/fir/mutants/mutants.mk
 
@@ -58,4 +60,4 @@ elab:
 	done
 
 clean:
-	rm -rf $(BUILD)/sim $(BUILD)/elab $(BUILD)/pnr $(BUILD)/gate $(BUILD)/mutants $(BUILD)/formal
+	rm -rf $(BUILD)/sim $(BUILD)/elab $(BUILD)/pnr $(BUILD)/gate $(BUILD)/mutants $(BUILD)/formal $(BUILD)/cov

@@ -1,6 +1,8 @@
 """Build and run one cocotb test module on Verilator with the bound checkers on.
 
-Every simulation starts from random register values and runs with assertions enabled.
+Every simulation starts from random register values and runs with assertions enabled. With
+FIR_COVERAGE=1 every model is built with Verilator's line and branch coverage into build/cov/sim and
+each simulation writes coverage.dat into its own build folder.
 """
 
 import os
@@ -13,7 +15,20 @@ from cocotb_tools.runner import get_runner
 REPO = Path(__file__).resolve().parents[3]
 RTL_DIR = REPO / "rtl" / "fir"
 CHK_DIR = RTL_DIR / "checkers"
-BUILD_ROOT = REPO / "build" / "sim"
+COVERAGE_ENV = "FIR_COVERAGE"
+COVERAGE_FILE = "coverage.dat"
+
+
+def coverage_enabled():
+    """True when FIR_COVERAGE is 1; unset, empty or 0 is the normal mode, anything else an error."""
+    value = os.environ.get(COVERAGE_ENV, "")
+    if value not in ("", "0", "1"):
+        raise ValueError(f"{COVERAGE_ENV} must be 0 or 1, not {value!r}")
+    return value == "1"
+
+
+COVERAGE = coverage_enabled()
+BUILD_ROOT = REPO / "build" / ("cov/sim" if COVERAGE else "sim")
 TESTS_DIR = REPO / "tests" / "fir"
 
 # Checker modules that the bound checkers instantiate; always compiled.
@@ -71,6 +86,13 @@ def run_cocotb(toplevel, sources, test_module, build_name, parameters=None, seed
         "-CFLAGS", "-O1",
         f"+incdir+{RTL_DIR}",
     ]
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    coverage_file = build_dir / COVERAGE_FILE
+    if COVERAGE:
+        build_args.append("--coverage-line")
+        plusargs.append(f"+verilator+coverage+file+{coverage_file}")
+        if coverage_file.exists():
+            coverage_file.unlink()
     runner.build(
         sources=[str(s) for s in list(sources) + list(extra_sources)],
         hdl_toplevel=toplevel,
@@ -100,7 +122,7 @@ def run_cocotb(toplevel, sources, test_module, build_name, parameters=None, seed
         build_dir=str(build_dir),
         test_dir=str(build_dir),
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
         extra_env=env,
         results_xml=str(results_xml),
         log_file=str(build_dir / "sim.log"),
@@ -108,4 +130,6 @@ def run_cocotb(toplevel, sources, test_module, build_name, parameters=None, seed
     num_tests, num_failed = get_results(results_xml)
     assert num_tests > 0, f"{build_name}: no cocotb test ran"
     assert num_failed == 0, f"{build_name}: {num_failed} of {num_tests} cocotb tests failed"
+    if COVERAGE:
+        assert coverage_file.is_file(), f"{build_name}: the simulation wrote no {coverage_file.name}"
     return num_tests

@@ -37,6 +37,10 @@ Verilator, slang, Yosys and Icarus.
 | tests/fir/top/ | the top-level cocotb testbench |
 | tests/fir/elab/ | tests that each illegal parameter set fails to elaborate |
 | tests/fir/gate/ | the gate-level checks of the synthesised netlist (run by `make pnr`) |
+| tests/fir/coverage/ | the coverage check and its exclusion list |
+| tests/fir/mutants/ | the mutant table, the draw and the mutant runner |
+| formal/fir/ | the SymbiYosys harnesses of the control units |
+| flow/fir/ | the OpenROAD flow configuration, the constraints and the pnr target |
 | tests/fir/common/ | the shared cocotb-on-Verilator runner |
 | doc/fir/ | specification, integration guide, test plan |
 
@@ -46,8 +50,8 @@ Tools on PATH: Verilator 5.052, slang, Yosys 0.69, Icarus Verilog 13, Verible, P
 The Python packages are pinned in `tests/requirements.txt`; CI installs them into `build/venv`.
 
 ```
-bash .ci/run          # installs the Python packages, then runs the test command below
-make lint test elab   # the test command
+bash .ci/run                                   # installs the Python packages, then runs:
+make lint test elab coverage formal mutants    # the test command
 ```
 
 - `make lint`: Verilator `--lint-only -Wall` and slang (warnings are errors) over the RTL and the
@@ -57,6 +61,18 @@ make lint test elab   # the test command
   random initial register values.
 - `make elab`: Yosys reads the design at the defaults and at N = 33, L = 4 and fails on any latch,
   combinational loop, undriven or multiply driven net.
+- `make coverage`: the whole suite again with Verilator's line and branch coverage
+  (`--coverage-line`), merged by `verilator_coverage`; fails below 90 % of the lines or branches of
+  `rtl/fir/*.v`, on an exclusion without a reason (`tests/fir/coverage/exclusions.txt`, empty), or
+  when the top-level cover-point checks did not run and pass. Verilator counts statement blocks and
+  branches of procedural code; continuous assignments and generate alternatives are not measured.
+- `make formal`: SymbiYosys proves the key control properties of the skid buffer, the commit check,
+  the stream control and the register file (`formal/fir/`, described in
+  [doc/fir/formal.rst](doc/fir/formal.rst)); every proved property is also a concurrent assertion of
+  a bound checker. Any task that does not end PASS fails.
+- `make mutants`: 30 one-line RTL faults drawn once with `shuf` (`tests/fir/mutants/mutants.tsv`,
+  deliberate test bugs), each applied to a copy of the tree and run against the test named for it;
+  fails unless each is killed in simulation or is one of at most two waived with a reason.
 - `make pnr` (outside the per-landing CI; needs `FLOW_HOME`): the stock OpenROAD flow takes the
   defaults through detailed route on ASAP7 in `build/pnr` with `flow/fir/config.mk` and
   `flow/fir/constraint.sdc` (300 MHz, 40 % of the cycle as input and output delay on every port),
@@ -73,6 +89,9 @@ make lint test elab   # the test command
 | cycles per output, full load | P (8 at the defaults, 1 at N = L) | 8 at the defaults, 9 at N = 33 L = 4, 1 at N = L = 4, 8 at N = 8 L = 1 | `make test` (tests/fir/top, `test_throughput_latency`) |
 | latency, idle engine | P + K, K at most 8 | 15 at the defaults (K = 7), 16 at N = 33 L = 4, 8 at N = L = 4, 14 at L = 1 | `make test` (same test) |
 | SQNR against lfilter, three tap sets | within 1 dB of the reference document's expression | within 0.35 dB at every top-level parameter set | `make test` (tests/fir/top `test_sqnr_design_sets`, tests/fir/model) |
+| RTL line and branch coverage | 90 % | 77/77 lines, 128/128 branches (100 %), no exclusion | `make coverage` |
+| formal proofs of the control units | every task PASS | 14 of 14 tasks PASS (4 units, 10 proofs and 4 cover runs) | `make formal` |
+| mutants | every mutant killed, at most two waived | 29 killed, 1 waived (M05: the AR address register loads on ARVALID, functionally equivalent) | `make mutants` |
 | datapath toggles with s_axis idle | 0 | 0 over 200 idle cycles, every signal of the design | `make test` (tests/fir/top `test_zero_toggles_idle`) |
 | synthesised netlist from X in Icarus | every control output known through reset; one top-level test bit-exact | both pass: readies rise on the third edge, 500 outputs match the model | `make gate-sim` (part of `make pnr`) |
 | layout at 300 MHz on ASAP7, defaults | no negative slack at WC and BC, routed, no DRC | worst setup slack +1441 ps (WC), worst hold slack +11.2 ps (BC), every net routed, 0 DRC violations, 14,262 cells, 1,806 um2 | `make pnr` |
@@ -82,11 +101,20 @@ make lint test elab   # the test command
 
 Every feature not yet built, failing test, missed target and known weakness, one line each.
 
-- Not yet built: the coverage, formal and mutants targets.
 - Stalls land only at pass indices 0..min(P-1, 3+T): `advance` falls only when a result reaches the
   round stage with the output buffer full (specification, "Stall in the middle of a pass"). At the
   defaults passes 5..7, and at N = 33 L = 4 passes 5..8 (the ragged pass among them) can never be
   frozen in the issue stage; the top-level tests require the reachable passes and cover the ragged
   pass stalled at N = 6, L = 4.
+- The formal proofs of the commit check run at N = 4, 5 and 8 with BACC lowered so that both
+  verdicts occur; at N = 32 neither PDR nor k-induction finished in 300 s. The register file is
+  proved at N = 3 and 4, the skid buffer at widths 8 and 16, the stream control at the defaults
+  and at N = 33, L = 4.
+- Mutant M05 (the AR address register loading on ARVALID instead of on the handshake) is waived
+  as functionally equivalent: the register is read only after a handshake, which loads the same
+  address; eqy did not finish the proof (12 of 925 partitions unproved), so the waiver rests on
+  that reasoning.
+- Coverage counts what Verilator measures: procedural statements and branches of the elaborated
+  parameter sets; continuous assignments and untaken generate alternatives are not measured.
 - The BC corner's hold figure rests on the platform's BC library set, which the flow reports
   (STA-1111) as a different release from the WC set, with different arcs for XOR2, XNOR2 and HAxp5.
