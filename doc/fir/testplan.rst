@@ -65,17 +65,17 @@ the third edge after ``aresetn`` rises.
 
 Parameter sets (``test_top_sim[<name>]``):
 
-==========  ===============================================  ===================
-name        parameters                                       why
-==========  ===============================================  ===================
-defaults    N=32 BIN=8 BCOEFF=12 BACC=24 BOUT=12 L=4          P=8, R=L
-n33_l4      N=33, L=4, other defaults                        P=9, ragged R=1
-n_eq_l      N=4, L=4, other defaults                         P=1
-l1          N=8 BIN=10 BCOEFF=12 BACC=22 BOUT=12 L=1          one lane, pad bits,
-                                                             BACC = BIN+BCOEFF
-n6_l4       N=6, L=4, other defaults                         P=2, ragged pass
-                                                             that can stall
-==========  ===============================================  ===================
+==========  =================================================  ===================
+name        parameters                                         why
+==========  =================================================  ===================
+defaults    N=32 BIN=8 BCOEFF=12 BACC=24 BOUT=12 L=4           P=8, R=L
+n33_l4      N=33, L=4, other defaults                          P=9, ragged R=1
+n_eq_l      N=4, L=4, other defaults                           P=1
+l1          N=8 BIN=10 BCOEFF=12 BACC=22 BOUT=12 L=1           one lane, pad bits,
+                                                               BACC = BIN+BCOEFF
+n6_l4       N=6, L=4, other defaults                           P=2, ragged pass
+                                                               that can stall
+==========  =================================================  ===================
 
 =================================  ============================================================  ==========
 test                               checks                                                        sets
@@ -145,3 +145,24 @@ SQNR                         within 1 dB of prediction    test_sqnr_design_sets
 
 Each top-level simulation writes its cover counts and measurements to
 ``top_results.json`` in its build folder.
+
+Other checks
+============
+
+===================  ==================================================================
+target               what it runs
+===================  ==================================================================
+``make coverage``    the suite above again with Verilator's line and branch coverage,
+                     merged with ``verilator_coverage``; at least 90 % of the lines and
+                     branches of ``rtl/fir/*.v``, every exclusion with its reason in
+                     ``tests/fir/coverage/exclusions.txt``, and the cover-point check of
+                     every top-level set run and passed
+``make formal``      the SymbiYosys proofs of ``formal.rst``; each proved property is
+                     also a concurrent assertion of a bound checker
+``make mutants``     the 30 deliberate one-line RTL faults of
+                     ``tests/fir/mutants/mutants.tsv``, each on a copy of the tree,
+                     against the test named for it
+``make gate-sim``    run by ``make pnr``: the synthesised netlist on Icarus with the
+                     platform's cell models, a reset from X and one program-and-stream
+                     test against the model (``tests/fir/gate/test_gate.py``)
+===================  ==================================================================
