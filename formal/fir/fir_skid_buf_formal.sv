@@ -47,31 +47,23 @@ module fir_skid_buf_formal #(
   wire push = in_valid && in_ready;
   wire pop = out_valid && out_ready;
 
-  // Reference FIFO: occupancy and the two entries, oldest in slot 0.
-  reg [1:0] f_count;
-  reg [WIDTH-1:0] f_entry0;
-  reg [WIDTH-1:0] f_entry1;
+  // Reference FIFO: occupancy and the two entries, oldest in slot 0 (the checker's model).
+  wire [1:0] f_count;
+  wire [WIDTH-1:0] f_entry0;
+  wire [WIDTH-1:0] f_entry1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      f_count <= 2'd0;
-    end else begin
-      f_count <= f_count + {1'b0, push} - {1'b0, pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pop) begin
-      f_entry0 <= f_entry1;
-    end
-    if (push) begin
-      if (f_count == 2'd0 || (f_count == 2'd1 && pop)) begin
-        f_entry0 <= in_data;
-      end else begin
-        f_entry1 <= in_data;
-      end
-    end
-  end
+  fir_skid_ref #(
+      .WIDTH(WIDTH)
+  ) u_ref (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (push),
+      .pop       (pop),
+      .in_data   (in_data),
+      .ref_count (f_count),
+      .ref_entry0(f_entry0),
+      .ref_entry1(f_entry1)
+  );
 
   // Registered copies standing in for $past.
   reg f_prev_rst_n = 1'b0;

@@ -30,29 +30,21 @@ module fir_skid_buf_chk #(
   // Reference FIFO: occupancy and the two entries, oldest in slot 0.
   logic [      1:0] chk_count;
   logic [WIDTH-1:0] chk_entry0;
-  logic [WIDTH-1:0] chk_entry1;
+  // The properties look at the head entry only; the second feeds the head on a pop.
+  logic [WIDTH-1:0] unused_chk_entry1;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_count <= 2'd0;
-    end else begin
-      chk_count <= chk_count + {1'b0, push} - {1'b0, pop};
-    end
-  end
-
-  // Entries carry no reset: the occupancy qualifies them.
-  always_ff @(posedge clk) begin
-    if (pop) begin
-      chk_entry0 <= chk_entry1;
-    end
-    if (push) begin
-      if (chk_count == 2'd0 || (chk_count == 2'd1 && pop)) begin
-        chk_entry0 <= in_data;
-      end else begin
-        chk_entry1 <= in_data;
-      end
-    end
-  end
+  fir_skid_ref #(
+      .WIDTH(WIDTH)
+  ) u_ref (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (push),
+      .pop       (pop),
+      .in_data   (in_data),
+      .ref_count (chk_count),
+      .ref_entry0(chk_entry0),
+      .ref_entry1(unused_chk_entry1)
+  );
 
   a_count_range :
   assert property (chk_count <= DEPTH)

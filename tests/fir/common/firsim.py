@@ -32,7 +32,7 @@ BUILD_ROOT = REPO / "build" / ("cov/sim" if COVERAGE else "sim")
 TESTS_DIR = REPO / "tests" / "fir"
 
 # Checker modules that the bound checkers instantiate; always compiled.
-GENERIC_CHECKERS = ["fir_axis_chk.sv", "fir_axil_chk.sv"]
+GENERIC_CHECKERS = ["fir_axis_chk.sv", "fir_axil_chk.sv", "fir_skid_ref.sv"]
 
 DEFAULT_PARAMS = {"N": 32, "BIN": 8, "BCOEFF": 12, "BACC": 24, "BOUT": 12, "L": 4}
 
