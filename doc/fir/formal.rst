@@ -172,7 +172,7 @@ f_sum_qout                  a_sum_qout                  token Qout = active Qout
 f_idle_at_release           a_idle_at_release           pipeline empty when reset releases
 ==========================  ==========================  ========================================
 
-fir_axil_regs (``fir_axil_chk`` inside ``fir_axil_regs_chk``, and ``fir_axil_regs_chk``)
+fir_axil_regs (``dsp_axil_chk`` inside ``fir_axil_regs_chk``, and ``fir_axil_regs_chk``)
 ------------------------------------------------------------------------------------------
 
 ==========================  ==========================  ========================================

@@ -557,9 +557,9 @@ units; they are never in the synthesis file list and run, with
 =====================  ============================================================
 checker (bound to)     properties
 =====================  ============================================================
-fir_axis_chk           VALID held until the handshake; DATA stable while VALID and
+dsp_axis_chk           VALID held until the handshake; DATA stable while VALID and
 (both stream ports)    not READY; VALID and READY never unknown out of reset
-fir_axil_chk           per channel: VALID held until READY, payload stable while
+dsp_axil_chk           per channel: VALID held until READY, payload stable while
 (fir_axil_regs)        held; B only after both AW and W, R only after AR; at most
                        one write and one read outstanding; RESP only OKAY or SLVERR
 fir_axil_regs_chk      shadow taps and shadow Qout change only by an accepted write

@@ -3,7 +3,7 @@
 // response codes, the response timing, the commit start pulse and the shadow lock. The AXI
 // master is free (no protocol rule is assumed); the commit check is free except that, as
 // that unit guarantees, busy rises only on the cycle after a commit start. Each assertion
-// mirrors one in fir_axil_chk or fir_axil_regs_chk.
+// mirrors one in dsp_axil_chk or fir_axil_regs_chk.
 module fir_axil_regs_formal #(
     parameter N      = 4,   // taps
     parameter BIN    = 8,   // input sample width, signed
@@ -98,7 +98,7 @@ module fir_axil_regs_formal #(
   wire busy = cc_busy || regs_commit_start;
 
   // ---------------------------------------------------------------------------
-  // Outstanding requests per channel (as in fir_axil_chk).
+  // Outstanding requests per channel (as in dsp_axil_chk).
   // ---------------------------------------------------------------------------
   reg [1:0] f_aw_open;
   reg [1:0] f_w_open;

@@ -20,13 +20,13 @@ w8_kind: smtbmc yices
 w8_cover: smtbmc yices
 
 [script]
-w8_pdr: read_slang -G WIDTH=8 fir_skid_buf.v fir_skid_ref.sv fir_skid_buf_formal.sv --top fir_skid_buf_formal
-w8_kind: read_slang -G WIDTH=8 fir_skid_buf.v fir_skid_ref.sv fir_skid_buf_formal.sv --top fir_skid_buf_formal
-w8_cover: read_slang -G WIDTH=8 fir_skid_buf.v fir_skid_ref.sv fir_skid_buf_formal.sv --top fir_skid_buf_formal
-w16_pdr: read_slang -G WIDTH=16 fir_skid_buf.v fir_skid_ref.sv fir_skid_buf_formal.sv --top fir_skid_buf_formal
+w8_pdr: read_slang -G WIDTH=8 fir_skid_buf.v dsp_skid_ref.sv fir_skid_buf_formal.sv --top fir_skid_buf_formal
+w8_kind: read_slang -G WIDTH=8 fir_skid_buf.v dsp_skid_ref.sv fir_skid_buf_formal.sv --top fir_skid_buf_formal
+w8_cover: read_slang -G WIDTH=8 fir_skid_buf.v dsp_skid_ref.sv fir_skid_buf_formal.sv --top fir_skid_buf_formal
+w16_pdr: read_slang -G WIDTH=16 fir_skid_buf.v dsp_skid_ref.sv fir_skid_buf_formal.sv --top fir_skid_buf_formal
 prep -top fir_skid_buf_formal
 
 [files]
 ../../rtl/fir/fir_skid_buf.v
-../../rtl/fir/checkers/fir_skid_ref.sv
+../../rtl/common/checkers/dsp_skid_ref.sv
 fir_skid_buf_formal.sv

@@ -52,7 +52,7 @@ module fir_skid_buf_formal #(
   wire [WIDTH-1:0] f_entry0;
   wire [WIDTH-1:0] f_entry1;
 
-  fir_skid_ref #(
+  dsp_skid_ref #(
       .WIDTH(WIDTH)
   ) u_ref (
       .clk       (clk),

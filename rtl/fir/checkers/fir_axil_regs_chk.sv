@@ -89,7 +89,7 @@ module fir_axil_regs_chk #(
   // ---------------------------------------------------------------------------
   // Protocol rules of the port.
   // ---------------------------------------------------------------------------
-  fir_axil_chk #(
+  dsp_axil_chk #(
       .ADDR_W(FIR_AXIL_AW),
       .DATA_W(FIR_AXIL_DW)
   ) u_axil_chk (

@@ -1,6 +1,6 @@
-rtl/fir/checkers/fir_axis_chk.sv
-rtl/fir/checkers/fir_axil_chk.sv
-rtl/fir/checkers/fir_skid_ref.sv
+rtl/common/checkers/dsp_axis_chk.sv
+rtl/common/checkers/dsp_axil_chk.sv
+rtl/common/checkers/dsp_skid_ref.sv
 rtl/fir/checkers/fir_reset_sync_chk.sv
 rtl/fir/checkers/fir_skid_buf_chk.sv
 rtl/fir/checkers/fir_axil_regs_chk.sv

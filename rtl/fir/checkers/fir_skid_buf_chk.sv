@@ -33,7 +33,7 @@ module fir_skid_buf_chk #(
   // The properties look at the head entry only; the second feeds the head on a pop.
   logic [WIDTH-1:0] unused_chk_entry1;
 
-  fir_skid_ref #(
+  dsp_skid_ref #(
       .WIDTH(WIDTH)
   ) u_ref (
       .clk       (clk),

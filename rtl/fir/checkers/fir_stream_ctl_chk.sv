@@ -80,7 +80,7 @@ module fir_stream_ctl_chk #(
   // ---------------------------------------------------------------------------
   // Protocol rules of the sample input.
   // ---------------------------------------------------------------------------
-  fir_axis_chk #(
+  dsp_axis_chk #(
       .DATA_W(FIR_SW)
   ) u_s_axis_chk (
       .clk  (clk),

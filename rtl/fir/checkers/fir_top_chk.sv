@@ -84,7 +84,7 @@ module fir_top_chk #(
   // ---------------------------------------------------------------------------
   // Protocol rules of the ports.
   // ---------------------------------------------------------------------------
-  fir_axis_chk #(
+  dsp_axis_chk #(
       .DATA_W(FIR_SW)
   ) u_s_axis_chk (
       .clk  (aclk),
@@ -94,7 +94,7 @@ module fir_top_chk #(
       .data (s_axis_tdata)
   );
 
-  fir_axis_chk #(
+  dsp_axis_chk #(
       .DATA_W(FIR_MW)
   ) u_m_axis_chk (
       .clk  (aclk),

@@ -12,11 +12,11 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.handle import ArrayObject, HierarchyArrayObject, HierarchyObject, ValueObjectBase
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
                            AxiStreamSource)
 
+from dspbench import ToggleCounter, collect_signals  # noqa: F401  (re-exported to the tests)
 from fir_model import FirFilter, FirParams, tap_abs_sum, to_signed, to_unsigned
 
 CLOCK_PERIOD_NS = 10
@@ -33,7 +33,6 @@ RESP_SLVERR = 2
 
 READY_RISE_EDGE = 3          # ready outputs rise on the third edge after aresetn rises
 STATUS_POLL_LIMIT = 2000     # STATUS reads before a commit that never finishes fails the test
-CLOCK_SIGNAL_NAMES = ("aclk", "clk")
 
 COVER_COUNTS = {}            # cover point name -> hits, over every test of one simulation
 
@@ -609,44 +608,3 @@ class FirTb:
             else:
                 frozen = 0
         raise AssertionError(f"pipeline did not fill within {limit_cycles} cycles with m_axis held")
-
-
-# ---------------------------------------------------------------------- toggle counting
-def collect_signals(root):
-    """Every value handle below `root` (array elements included), except clocks and checkers."""
-    found = []
-    stack = [(root, root._name)]
-    while stack:
-        handle, path = stack.pop()
-        for child in handle:
-            name = child._name
-            full_name = f"{path}.{name}"
-            if isinstance(child, (HierarchyObject, HierarchyArrayObject)):
-                if "chk" not in name:
-                    stack.append((child, full_name))
-            elif isinstance(child, ArrayObject):
-                stack.append((child, full_name))
-            elif isinstance(child, ValueObjectBase):
-                if name not in CLOCK_SIGNAL_NAMES:
-                    found.append((full_name, child))
-    return found
-
-
-class ToggleCounter:
-    """Counts value changes of a list of handles, sampled once per cycle in ReadOnly."""
-
-    def __init__(self, signals):
-        self.signals = signals
-        self.toggles = {}
-
-    async def count(self, clock, cycles):
-        previous = [str(handle.value) for _, handle in self.signals]
-        for _ in range(cycles):
-            await RisingEdge(clock)
-            await ReadOnly()
-            for index, (name, handle) in enumerate(self.signals):
-                value = str(handle.value)
-                if value != previous[index]:
-                    self.toggles[name] = self.toggles.get(name, 0) + 1
-                    previous[index] = value
-        return sum(self.toggles.values())

@@ -1,7 +1,7 @@
 // AXI4-Lite protocol checker seen from a slave port: channel handshake rules for both sides,
 // response ordering, one outstanding write and one outstanding read, legal response codes.
 `default_nettype none  // a misspelt bind connection must not become an implicit net
-module fir_axil_chk #(
+module dsp_axil_chk #(
     parameter int ADDR_W = 12,
     parameter int DATA_W = 32
 ) (

@@ -1,7 +1,7 @@
 // Reference model of the two-entry skid buffer, rebuilt from its handshakes: the occupancy
 // and the two entries, oldest in entry 0. Shared by fir_skid_buf_chk and the formal harness.
 `default_nettype none  // a misspelt connection must not become an implicit net
-module fir_skid_ref #(
+module dsp_skid_ref #(
     parameter int WIDTH = 8
 ) (
     input  logic             clk,

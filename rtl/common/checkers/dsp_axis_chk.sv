@@ -1,7 +1,7 @@
 // AXI4-Stream protocol checker for one VALID/READY/DATA channel. Instantiated by the bound
 // checkers on every stream port; checks whichever side drives the channel.
 `default_nettype none  // a misspelt bind connection must not become an implicit net
-module fir_axis_chk #(
+module dsp_axis_chk #(
     parameter int DATA_W = 8
 ) (
     input logic              clk,
