@@ -9,7 +9,7 @@ export PLATFORM             = asap7
 
 # The RTL file list is the same one that lint and simulation use.
 export VERILOG_FILES        = $(addprefix $(FIR_RTL_ROOT)/,$(filter %.v,$(file <$(FIR_RTL_ROOT)/rtl/fir/fir_rtl.f)))
-export VERILOG_INCLUDE_DIRS = $(FIR_RTL_ROOT)/rtl/fir
+export VERILOG_INCLUDE_DIRS = $(FIR_RTL_ROOT)/rtl/fir $(FIR_RTL_ROOT)/rtl/common
 export SDC_FILE             = $(FIR_FLOW_DIR)/constraint.sdc
 
 # slang reads the Verilog. -noabc and no adder map keep the adders as carry-lookahead logic

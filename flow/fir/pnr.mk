@@ -1,16 +1,16 @@
-# Layout of the FIR core on ASAP7, included from the top Makefile. `pnr` copies the RTL and
-# this folder out of the tree, runs the OpenROAD flow through detailed route, then `pnr-check`
+# Layout of the FIR core on ASAP7, included from the top Makefile. `pnr-fir` copies the RTL and
+# this folder out of the tree, runs the OpenROAD flow through detailed route, then `pnr-check-fir`
 # fails unless every net is routed without DRC violations and both corners meet setup and hold;
 # last, the synthesised netlist runs the gate-level checks (tests/fir/gate).
-PNR_MK     := $(abspath $(lastword $(MAKEFILE_LIST)))
-PNR_ROOT   := $(abspath $(dir $(PNR_MK))/../..)
-PNR_DIR    := $(PNR_ROOT)/build/pnr
-PNR_CONFIG := $(PNR_DIR)/flow/fir/config.mk
-PNR_CORES  ?= $(shell nproc)
-PNR_LOG    := $(PNR_DIR)/logs/asap7/fir_top/base/5_route_check.log
-PNR_SRCS   := $(filter %.v,$(file <$(PNR_ROOT)/rtl/fir/fir_rtl.f)) rtl/fir/fir_rtl.f
-PNR_FLOW   := TMPDIR=/tmp $(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-              NUM_CORES=$(PNR_CORES)
+FIR_PNR_MK     := $(abspath $(lastword $(MAKEFILE_LIST)))
+FIR_PNR_ROOT   := $(abspath $(dir $(FIR_PNR_MK))/../..)
+FIR_PNR_DIR    := $(FIR_PNR_ROOT)/build/pnr/fir
+FIR_PNR_CONFIG := $(FIR_PNR_DIR)/flow/fir/config.mk
+FIR_PNR_CORES  ?= $(shell nproc)
+FIR_PNR_LOG    := $(FIR_PNR_DIR)/logs/asap7/fir_top/base/5_route_check.log
+FIR_PNR_SRCS   := $(filter %.v,$(file <$(FIR_PNR_ROOT)/rtl/fir/fir_rtl.f)) rtl/fir/fir_rtl.f
+FIR_PNR_FLOW   := TMPDIR=/tmp $(MAKE) -C $(FIR_PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(FIR_PNR_CONFIG) \
+              NUM_CORES=$(FIR_PNR_CORES)
 
 # Sign-off check on the routed database: RC extraction, then the worst slack of each corner.
 # Any error stops the script before its PASS line, so a report it cannot read fails the check.
@@ -45,17 +45,17 @@ foreach corner $$::env(CORNERS) {
 puts "pnr check: [expr {$$failures ? {FAIL} : {PASS}}]"
 endef
 
-.PHONY: pnr pnr-check
-pnr:
-	rm -rf $(PNR_DIR)
-	mkdir -p $(PNR_DIR)
-	cd $(PNR_ROOT) && cp --parents $(PNR_SRCS) rtl/fir/*.vh flow/fir/* $(PNR_DIR)
-	$(PNR_FLOW) route
-	$(MAKE) -f $(PNR_MK) pnr-check
-	$(MAKE) -f $(PNR_ROOT)/tests/fir/gate/gate.mk gate-sim
+.PHONY: pnr-fir pnr-check-fir
+pnr-fir:
+	rm -rf $(FIR_PNR_DIR)
+	mkdir -p $(FIR_PNR_DIR)
+	cd $(FIR_PNR_ROOT) && cp --parents $(FIR_PNR_SRCS) rtl/fir/*.vh flow/fir/* $(FIR_PNR_DIR)
+	$(FIR_PNR_FLOW) route
+	$(MAKE) -f $(FIR_PNR_MK) pnr-check-fir
+	$(MAKE) -f $(FIR_PNR_ROOT)/tests/fir/gate/gate.mk gate-sim-fir
 
-pnr-check: export PNR_CHECK_TCL := $(PNR_CHECK_TCL)
-pnr-check:
-	printf '%s\n' "$$PNR_CHECK_TCL" > $(PNR_DIR)/5_route_check.tcl
-	$(PNR_FLOW) RUN_SCRIPT=$(PNR_DIR)/5_route_check.tcl RUN_LOG_NAME_STEM=5_route_check run
-	grep -qx 'pnr check: PASS' $(PNR_LOG)
+pnr-check-fir: export PNR_CHECK_TCL := $(PNR_CHECK_TCL)
+pnr-check-fir:
+	printf '%s\n' "$$PNR_CHECK_TCL" > $(FIR_PNR_DIR)/5_route_check.tcl
+	$(FIR_PNR_FLOW) RUN_SCRIPT=$(FIR_PNR_DIR)/5_route_check.tcl RUN_LOG_NAME_STEM=5_route_check run
+	grep -qx 'pnr check: PASS' $(FIR_PNR_LOG)

@@ -5,6 +5,6 @@ GATE_MK   := $(abspath $(lastword $(MAKEFILE_LIST)))
 GATE_ROOT := $(abspath $(dir $(GATE_MK))/../../..)
 PYTHON    ?= build/venv/bin/python
 
-.PHONY: gate-sim
-gate-sim:
+.PHONY: gate-sim-fir
+gate-sim-fir:
 	cd $(GATE_ROOT) && $(PYTHON) -m pytest -q -p no:cacheprovider tests/fir/gate

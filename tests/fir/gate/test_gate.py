@@ -24,6 +24,7 @@ from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFram
 TESTS_DIR = Path(__file__).resolve().parents[1]
 for folder in ("common", "model", "top", "gate"):
     sys.path.insert(0, str(TESTS_DIR / folder))
+sys.path.insert(0, str(TESTS_DIR.parent / "lib"))
 
 import firsim  # noqa: E402
 from fir_model import to_signed, to_unsigned  # noqa: E402
@@ -32,7 +33,7 @@ from fir_tb import (  # noqa: E402
     RESP_OKAY, STATUS_BUSY, STATUS_POLL_LIMIT, Epoch, Watchdog, burst_pause, check_outputs,
     params_from_env, random_samples, random_taps)
 
-NETLIST = firsim.REPO / "build" / "pnr" / "results" / "asap7" / "fir_top" / "base" / "1_2_yosys.v"
+NETLIST = firsim.REPO / "build" / "pnr" / "fir" / "results" / "asap7" / "fir_top" / "base" / "1_2_yosys.v"
 BUILD_DIR = firsim.REPO / "build" / "gate"
 STDCELL_SUBDIR = Path("platforms") / "asap7" / "verilog" / "stdcell"
 
