@@ -9,7 +9,7 @@ JOBS         ?= $(shell nproc)
 export TMPDIR := /tmp
 
 # Every block of the repository, in landing order.
-BLOCKS_ALL   := fir
+BLOCKS_ALL   := fir ogc
 BLOCK        ?=
 ifneq ($(filter-out common $(BLOCKS_ALL),$(BLOCK)),)
 $(error BLOCK=$(BLOCK) is not one of: common $(BLOCKS_ALL))
@@ -158,6 +158,30 @@ pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 	@[ -n "$(strip $(PNR_BLOCKS))" ] || { echo "pnr: no block selected has a layout set-up"; exit 1; }
 gate-sim: $(addprefix gate-sim-,$(PNR_BLOCKS))
 
+# ------------------------------------------------------------------------------- floorplan
+# Outside the per-landing CI (needs FLOW_HOME): the stock flow synthesises each flow set of a
+# block (<b>_FLOW_SETS) and floorplans it on ASAP7 in build/flow/<b>/<set>, then
+# flow/common/floorplan_check.tcl fails on negative setup slack at the slow corner.
+.PHONY: floorplan
+FLOORPLAN_BLOCKS := $(foreach b,$(BLOCKS),$(if $($(b)_FLOW_SETS),$(b)))
+floorplan: $(addprefix floorplan-,$(FLOORPLAN_BLOCKS))
+	@[ -n "$(strip $(FLOORPLAN_BLOCKS))" ] || { echo "floorplan: no block selected has flow sets"; exit 1; }
+
+floorplan-%:
+	@for set in $($*_FLOW_SETS); do \
+	  name=$${set%%:*}; over=$${set#*:}; params=$${over//[,=]/ }; \
+	  dir=$(CURDIR)/$(BUILD)/flow/$*/$$name; rm -rf $$dir; mkdir -p $$dir; \
+	  cp --parents rtl/common/*.v rtl/$*/*.v rtl/$*/*.vh rtl/$*/$*_rtl.f flow/$*/* flow/common/* $$dir; \
+	  flow="$(MAKE) -C $$dir -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$$dir/flow/$*/config.mk \
+	    NUM_CORES=$(JOBS) VERILOG_TOP_PARAMS=\"$$params\""; \
+	  echo "floorplan $*: $$name ($${params:-defaults}), log in $$dir/flow.log"; \
+	  eval $$flow floorplan > $$dir/flow.log 2>&1 || { echo "floorplan $*: $$name: the flow failed"; exit 1; }; \
+	  eval $$flow RUN_SCRIPT=$$dir/flow/common/floorplan_check.tcl RUN_LOG_NAME_STEM=2_floorplan_check run \
+	    >> $$dir/flow.log 2>&1 || { echo "floorplan $*: $$name: the check failed to run"; exit 1; }; \
+	  log=$$(ls $$dir/logs/asap7/*/base/2_floorplan_check.log); grep '^floorplan check:' $$log; \
+	  grep -qx 'floorplan check: PASS' $$log || { echo "floorplan $*: $$name: negative setup slack"; exit 1; }; \
+	done
+
 clean:
 	rm -rf $(BUILD)/sim $(BUILD)/test $(BUILD)/elab $(BUILD)/pnr $(BUILD)/gate $(BUILD)/mutants \
-	  $(BUILD)/formal $(BUILD)/cov
+	  $(BUILD)/formal $(BUILD)/cov $(BUILD)/flow

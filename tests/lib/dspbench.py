@@ -4,6 +4,8 @@ two's-complement packing and the idle-toggle counter.
 Block-specific testbenches import from here instead of keeping their own copies.
 """
 
+import json
+import os
 import random
 import zlib
 
@@ -106,3 +108,13 @@ class ToggleCounter:
                     self.toggles[name] = self.toggles.get(name, 0) + 1
                     previous[index] = value
         return sum(self.toggles.values())
+
+
+def env_params():
+    """The HDL parameters of the running simulation (set by dspsim.run_param_set)."""
+    return json.loads(os.environ["DSP_PARAMS"])
+
+
+def env_set_name():
+    """The name of the running simulation's parameter set (set by dspsim.run_param_set)."""
+    return os.environ["DSP_SET"]

@@ -6,10 +6,13 @@ which `make coverage` later merges. Builds land in <build>/sim/<block>/<name>; <
 repository's build/ folder unless DSP_BUILD_DIR names another.
 """
 
+import json
 import os
 import sys
+import zlib
 from pathlib import Path
 
+import cocotb_tools.runner
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
@@ -17,6 +20,9 @@ REPO = Path(__file__).resolve().parents[2]
 COMMON_RTL = REPO / "rtl" / "common"
 COVERAGE_FILE = "coverage.dat"
 BUILD_ENV = "DSP_BUILD_DIR"
+# pytest-xdist already runs one simulation per core: two compiler jobs per build keep the
+# machine busy without multiplying the compilers' memory.
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 
 def build_root():
@@ -126,3 +132,22 @@ def run_cocotb(block, toplevel, sources, test_module, build_name, parameters=Non
     assert num_failed == 0, f"{block}/{build_name}: {num_failed} of {num_tests} cocotb tests failed"
     assert coverage_file.is_file(), f"{block}/{build_name}: the simulation wrote no {COVERAGE_FILE}"
     return num_tests
+
+
+PARAMS_ENV = "DSP_PARAMS"
+SET_ENV = "DSP_SET"
+
+
+def run_param_set(block, toplevel, sources, test_module, set_name, params, build_prefix,
+                  seed=None, testcase=None):
+    """Build one named parameter set of `toplevel` and run `test_module` on it.
+
+    The cocotb module reads the set back with dspbench.env_params() and dspbench.env_set_name();
+    the build lands in <build>/sim/<block>/<build_prefix>_<set_name>, and without `seed` the
+    simulator seed is derived from the set name.
+    """
+    if seed is None:
+        seed = zlib.crc32(set_name.encode()) & 0x7FFFFFFF
+    return run_cocotb(block, toplevel, sources, test_module, f"{build_prefix}_{set_name}",
+                      params, seed=seed, testcase=testcase,
+                      extra_env={PARAMS_ENV: json.dumps(params), SET_ENV: set_name})

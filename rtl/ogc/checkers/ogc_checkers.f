@@ -1,0 +1,12 @@
+rtl/common/checkers/dsp_axis_chk.sv
+rtl/common/checkers/dsp_axil_chk.sv
+rtl/common/checkers/dsp_skid_ref.sv
+rtl/common/checkers/dsp_reset_sync_chk.sv
+rtl/common/checkers/dsp_skid_buf_chk.sv
+rtl/common/checkers/dsp_axil_slave_chk.sv
+rtl/ogc/checkers/ogc_regs_chk.sv
+rtl/ogc/checkers/ogc_coeff_bank_chk.sv
+rtl/ogc/checkers/ogc_frame_chk.sv
+rtl/ogc/checkers/ogc_datapath_chk.sv
+rtl/ogc/checkers/ogc_cal_chk.sv
+rtl/ogc/checkers/ogc_top_chk.sv
