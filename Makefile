@@ -178,7 +178,7 @@ floorplan-%:
 	  eval $$flow floorplan > $$dir/flow.log 2>&1 || { echo "floorplan $*: $$name: the flow failed"; exit 1; }; \
 	  eval $$flow RUN_SCRIPT=$$dir/flow/common/floorplan_check.tcl RUN_LOG_NAME_STEM=2_floorplan_check run \
 	    >> $$dir/flow.log 2>&1 || { echo "floorplan $*: $$name: the check failed to run"; exit 1; }; \
-	  log=$$(ls $$dir/logs/asap7/*/base/2_floorplan_check.log); grep '^floorplan check:' $$log; \
+	  log=$$(ls $$dir/logs/asap7/*/base/2_floorplan_check.log); grep -E '^(floorplan check:|Design area)' $$log; \
 	  grep -qx 'floorplan check: PASS' $$log || { echo "floorplan $*: $$name: negative setup slack"; exit 1; }; \
 	done
 
