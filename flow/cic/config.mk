@@ -1,7 +1,7 @@
 # OpenROAD flow set-up of the CIC decimator on ASAP7, at the default parameters.
 # Every path is found from the folder of this file, so a copy of the tree outside the
-# repository runs as it stands. widest.mk selects the widest legal set through the flow's
-# VERILOG_TOP_PARAMS.
+# repository runs as it stands. Another parameter set comes through the flow's
+# VERILOG_TOP_PARAMS (make floorplan passes the block's flow sets that way).
 CIC_FLOW_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 CIC_RTL_ROOT := $(abspath $(CIC_FLOW_DIR)/../..)
 
