@@ -51,7 +51,7 @@ lint-common:
 	  verilator --quiet --lint-only -Wall -Irtl/common $(LINT_COMMON_VLT) rtl/common/$$top.v \
 	    -f rtl/common/checkers/common_checkers.f --top-module $$top; \
 	  echo "lint common: slang ($$name)"; \
-	  slang -q -Werror -I rtl/common rtl/common/$$top.v -f rtl/common/checkers/common_checkers.f --top $$top; \
+	  slang -q -Werror -I rtl/common $(wildcard rtl/common/*.v) -f rtl/common/checkers/common_checkers.f --top $$top; \
 	done
 	@echo "lint common: verible format check"
 	@$(call VERIBLE_CHECK,$(wildcard rtl/common/*.v rtl/common/checkers/*.sv))

@@ -6,21 +6,25 @@ dovetail-fir: formal proofs
    :local:
    :depth: 1
 
-SymbiYosys proves the key control properties of four units, without a bound:
-the commit check, the skid buffer, the stream control and the AXI4-Lite
-register file. ``make formal`` (the fragment ``formal/fir/formal.mk``) runs
-every task of every ``formal/fir/*.sby`` into ``build/formal/<file>_<task>/``,
-writes ``build/formal/summary.txt`` and fails unless every task ends PASS: a
-failed, undecided (UNKNOWN), erroring or timed-out proof, or an unreached cover
-point, fails the target. The whole run takes about 80 s.
+SymbiYosys proves the key control properties of three units, without a bound:
+the commit check, the stream control and the AXI4-Lite register map. The
+shared cells the core is built on have their own proofs in ``formal/common/``
+("dovetail common cells: specification", section "Formal proofs"): the
+two-entry skid buffer (both stream buffers) and the AXI4-Lite slave's channel
+logic, at OUTSTANDING = 1 as the core uses it among others. ``make formal``
+runs every task of every ``formal/common/*.sby`` and ``formal/fir/*.sby``
+into ``build/formal/<file>_<task>/``, writes ``build/formal/summary.txt`` and
+fails unless every task ends PASS: a failed, undecided (UNKNOWN), erroring or
+timed-out proof, or an unreached cover point, fails the target. The FIR
+tasks take about 80 s.
 
 Method
 ======
 
 Each unit has one harness, ``formal/fir/<unit>_formal.sv``, that instantiates
 it, leaves its inputs free apart from the assumptions below, and rebuilds what
-the unit's checker rebuilds (the reference FIFO, the busy-cycle count, the
-reference lane pipeline, the open-transaction counts). Every property is an
+the unit's checker rebuilds (the busy-cycle count, the reference lane
+pipeline, the reference shadow registers). Every property is an
 immediate assertion in an ``always @(*)`` block, guarded by ``if``; ``$past``
 is a registered copy (``f_prev_*``), and a property over two cycles is
 checked only when reset was released in both, as the checkers' ``disable
@@ -31,30 +35,28 @@ registers that the checkers are bound to or that an induction needs by
 hierarchical reference.
 
 Engines: ``abc pdr`` (property-directed reachability, which finds its own
-inductive invariant) for the skid buffer, the stream control and the register
-file; ``smtbmc yices`` k-induction for the commit check, whose walk lemmas make
-it inductive, and again for the skid buffer as a cross-check of the engines.
+inductive invariant) for the stream control and the register map;
+``smtbmc yices`` k-induction for the commit check, whose walk lemmas make it
+inductive.
 
 ==================  ==================================================  ============  ====================
 harness             parameter sets (task)                               engine        depth / PDR frames
 ==================  ==================================================  ============  ====================
-fir_skid_buf        WIDTH = 8 (w8_pdr), 16 (w16_pdr)                    abc pdr       5 frames
-fir_skid_buf        WIDTH = 8 (w8_kind)                                 k-induction   4
 fir_commit_check    N=4 BIN=8 BCOEFF=12 BACC=20 (n4_kind)               k-induction   10
 fir_commit_check    N=5 BIN=3 BCOEFF=3 BACC=6 BOUT=3 L=2 (n5_kind)      k-induction   11
 fir_commit_check    N=8 BIN=8 BCOEFF=12 BACC=20 (n8_kind)               k-induction   4
 fir_stream_ctl      defaults, N=32 L=4, P=8 R=4 (defaults_pdr)          abc pdr       39 frames
 fir_stream_ctl      N=33 L=4, P=9 R=1 (n33_l4_pdr)                      abc pdr       35 frames
-fir_axil_regs       N=4 (n4_pdr), N=3 (n3_pdr), default widths          abc pdr       6 frames
+fir_axil_regs       N=4 (n4_pdr), N=3 (n3_pdr), default widths          abc pdr       4 / 5 frames
 ==================  ==================================================  ============  ====================
 
-One cover task per harness (``n4_cover``, ``w8_cover``, ``n33_l4_cover``,
-``n4_cover``; smtbmc, bounded) must reach every ``c_*`` cover point of the
-harness, so that no proof passes because its antecedents cannot happen: an
-accepted swap, a rejection and a rejection followed by an accepted commit; a
-full skid buffer and a pop from it; a stall at the last pass, the ragged
-last-pass mask and back-to-back outputs at N = 33, L = 4; a commit start, a
-write answered SLVERR while locked, a held B and a held R.
+One cover task per harness (``n4_cover``, ``n33_l4_cover``, ``n4_cover``;
+smtbmc, bounded) must reach every ``c_*`` cover point of the harness, so that
+no proof passes because its antecedents cannot happen: an accepted swap, a
+rejection and a rejection followed by an accepted commit; a stall at the last
+pass, the ragged last-pass mask and back-to-back outputs at N = 33, L = 4; a
+commit start, a locked write answered SLVERR on the bus, a tap written, a
+QOUT range error and STATUS read while busy.
 
 The commit-check sets lower BACC so that both verdicts are reachable (at the
 default widths every set of eight or fewer taps is accepted); N = 5 has an
@@ -71,11 +73,13 @@ checked:
   taps stable on the edge after a cycle with busy or a commit start (the
   register file's ``f_shadow_locked``, and ``a_shadow_locked`` of
   ``fir_commit_check_chk`` in simulation);
-* register file: busy rises only on the cycle after a commit start (the
+* register map: busy rises only on the cycle after a commit start (the
   commit check's ``f_busy_from_start``). The AXI4-Lite master is free: no
-  protocol rule of the master side is assumed;
-* skid buffer and stream control: none (any traffic, any ``fa_res_valid``,
-  ``outbuf_ready`` and active Qout).
+  protocol rule of the master side is assumed; the harness reads the
+  register port between the common slave and the map by hierarchical
+  reference;
+* stream control: none (any traffic, any ``fa_res_valid``, ``outbuf_ready``
+  and active Qout).
 
 Neither guarantee used by the other side depends on that side's assumption, so
 the two proofs do not lean on each other in a circle.
@@ -85,23 +89,6 @@ Properties and their checker assertions
 
 Each formal property ``f_x`` is the same condition as the concurrent
 assertion in the checker that every Verilator test runs.
-
-fir_skid_buf (``fir_skid_buf_chk``)
------------------------------------
-
-=======================  ===================  ===========================================
-formal                   checker              property
-=======================  ===================  ===========================================
-f_count_range            a_count_range        occupancy 0..2
-f_no_push_when_full      a_no_push_when_full  in_ready only with fewer than two entries
-f_in_ready               a_in_ready           in_ready == fewer than two (from the edge
-                                              after the release)
-f_out_valid              a_out_valid          out_valid == at least one entry
-f_out_data               a_out_data           out_data is the oldest entry (order kept)
-f_out_stable             a_out_stable         output held while stalled
-f_head_gated             a_head_gated         head loads only on a push or a pop
-f_empty_at_release       a_empty_at_release   empty when reset releases
-=======================  ===================  ===========================================
 
 fir_commit_check (``fir_commit_check_chk``)
 -------------------------------------------
@@ -172,37 +159,36 @@ f_sum_qout                  a_sum_qout                  token Qout = active Qout
 f_idle_at_release           a_idle_at_release           pipeline empty when reset releases
 ==========================  ==========================  ========================================
 
-fir_axil_regs (``dsp_axil_chk`` inside ``fir_axil_regs_chk``, and ``fir_axil_regs_chk``)
-------------------------------------------------------------------------------------------
+fir_axil_regs (``fir_axil_regs_chk``)
+-------------------------------------
+
+The channel properties (handshakes, one response per request, the response
+timing, the readies) are the common slave's, proved in ``formal/common/``.
+These are the map's, on the register port of the slave inside the unit:
 
 ==========================  ==========================  ========================================
 formal                      checker                     property
 ==========================  ==========================  ========================================
-f_b_after_aw_w              a_b_after_aw_w              B only after AW and W
-f_r_after_ar                a_r_after_ar                R only after AR
-f_one_aw                    a_one_aw                    one write address outstanding
-f_one_w                     a_one_w                     one write data beat outstanding
-f_one_ar                    a_one_ar                    one read outstanding
-f_open_range                a_open_range                never more than one of each open
-f_b_valid_held              a_b_valid_held              BVALID held until BREADY
-f_b_stable                  a_b_stable                  BRESP stable while held
-f_r_valid_held              a_r_valid_held              RVALID held until RREADY
-f_r_stable                  a_r_stable                  RDATA, RRESP stable while held
-f_bresp_legal               a_bresp_legal               BRESP only OKAY or SLVERR
-f_rresp_legal               a_rresp_legal               RRESP only OKAY or SLVERR
-f_w_after_b                 a_w_after_b                 AW, W taken only after the B handshake
-f_ar_after_r                a_ar_after_r                AR taken only after the R handshake
-f_b_timing_low              a_b_timing (first cycle)    BVALID low in the cycle after AW and W
-                                                        are both accepted ...
-f_b_timing_high             a_b_timing (second cycle)   ... and high in the next: the write
-                                                        executes on the edge after both held
-f_r_timing_low              a_r_timing (first cycle)    RVALID low after the AR handshake ...
-f_r_timing_high             a_r_timing (second cycle)   ... and high on the next edge
+f_wr_err_static             a_wr_err_static             SLVERR for STATUS, unmapped offsets and
+                                                        a merged QOUT field above BACC-1
+f_wr_err_locked             a_wr_err_locked             SLVERR while BUSY (cc_busy or the
+                                                        commit start)
+f_wr_ok                     a_wr_ok                     OKAY for every other write
+f_shadow_model              a_shadow_model              shadow taps and Qout equal the model
+                                                        of the accepted writes (byte merge,
+                                                        WSTRB = 0 writes nothing)
+f_shadow_by_write           a_shadow_by_write           shadow unchanged after a cycle without
+                                                        a write strobe
 f_shadow_locked             a_shadow_locked             shadow unchanged after a cycle with
-                                                        busy, a commit start or the OKAY B of
-                                                        a COMMIT.START write
+                                                        busy or a commit start
+f_commit_start              a_commit_start              commit start exactly on the edge after
+                                                        an accepted COMMIT.START write
 f_commit_pulse              a_commit_pulse              commit start is one cycle long
 f_commit_not_busy           a_commit_not_busy           no commit start while busy
+f_commit_with_bvalid        a_commit_with_bvalid        commit start on the edge BVALID rises
+f_rd_err                    a_rd_err                    read error exactly for unmapped offsets
+f_rd_data                   a_rd_data                   read data: STATUS bits, QOUT, the
+                                                        sign-extended tap, 0 otherwise
 f_idle_at_release           a_idle_at_release           idle when reset releases
 ==========================  ==========================  ========================================
 
@@ -213,8 +199,9 @@ Facts about internal registers that make a proof inductive. They are proved
 with the rest and are not specification properties, so they have no checker
 counterpart:
 
-* ``fir_skid_buf_formal.f_second_data``: with two entries the second data
-  register holds the reference's second entry (needed by k-induction only);
+* ``dsp_skid_buf_formal.f_second_data`` (with the common cells): with two
+  entries the second data register holds the reference's second entry
+  (needed by k-induction only);
 * ``fir_commit_check_formal.f_walk_*``: in busy cycle c of CHECK the walk has
   selected taps 0..c-1 and added taps 0..c-2 (index, done flag, tap valid,
   selected tap, partial sum of abs(b_i)); outside CHECK it rests at zero.

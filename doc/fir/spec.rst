@@ -36,7 +36,7 @@ saturated to BOUT bits. One clock, ``aclk``; one active-low reset, ``aresetn``.
                advance         +--write, L read addresses--> fir_sample_buf --L samples--> fir_lane x L
                                +--lane load enables, token --------------------------------^   |
                                                                                     L sums    v
-   m_axis <== fir_skid_buf (output buffer) <==== fir_final_add (adder tree, round, saturate)
+   m_axis <== dsp_skid_buf (output buffer) <==== fir_final_add (adder tree, round, saturate)
 
 Parameters
 ==========
@@ -202,7 +202,10 @@ offset     name          access  reset        fields
 * Timing: a write executes on the edge after both AW and W are held, and
   BVALID rises on that edge; the AR handshake edge registers the address,
   and RDATA and RVALID load on the next edge. A new write or read is taken
-  on the cycle after the previous B or R handshake.
+  on the cycle after the previous B or R handshake. (This is the common
+  AXI4-Lite slave with one request in flight; the register port's write
+  strobe is the cycle between the two edges, the read strobe the cycle after
+  the AR handshake.)
 * The commit walk takes N+2 cycles in CHECK: a rejected set keeps BUSY for
   N+3 cycles after the COMMIT write executes, an accepted one at least one
   cycle more until its swap.
@@ -452,7 +455,7 @@ Reset
 history (all zero), both tap banks (all zero) and both Qout registers
 (Qout reset). Every sample in flight is discarded and both stream outputs
 go idle. De-assertion passes through a two-flop synchroniser
-(``fir_reset_sync``): the internal reset releases on the second rising edge
+(``dsp_reset_sync``): the internal reset releases on the second rising edge
 after ``aresetn`` rises, and the ready outputs (s_axis_tready,
 s_axil_awready, s_axil_wready, s_axil_arready) rise on the third. A
 handshake offered earlier is simply not taken.
@@ -464,28 +467,47 @@ Each unit is one module in ``rtl/fir/``. The units that take the core
 parameters take all six (N, BIN, BCOEFF, BACC, BOUT, L) and include
 ``fir_params.vh``; flat vectors hold lane j (or tap i) at bits
 ``[j*W +: W]``. Names are prefixed by the driving unit: ``regs_``, ``cc_``,
-``bank_``, ``ctl_``, ``sbuf_``, ``lane_``, ``fa_``, ``outbuf_``.
+``bank_``, ``ctl_``, ``sbuf_``, ``lane_``, ``fa_``, ``outbuf_``, and ``slv_``
+for the register port of the AXI4-Lite slave inside fir_axil_regs.
 
-fir_reset_sync
+Three shared cells of ``rtl/common/``, specified in "dovetail common cells:
+specification", complete the core; ``fir_rtl.f`` lists them:
+
+dsp_reset_sync
    ``clk``, ``arst_n`` in, ``rst_n_sync`` out. Two flops, asynchronous
-   assert, synchronous de-assert. The only place a reset is synchronised.
+   assert, synchronous de-assert. The only place a reset is synchronised
+   (``u_reset_sync`` in fir_top).
 
-fir_skid_buf #(WIDTH)
+dsp_skid_buf #(WIDTH)
    ``clk``, ``rst_n``, ``in_valid``, ``in_ready``, ``in_data[WIDTH]``,
    ``out_valid``, ``out_ready``, ``out_data[WIDTH]``. A two-entry FIFO;
    ``in_ready`` (fewer than two entries; low in reset, it rises on the
    first edge after ``rst_n`` releases), ``out_valid`` (at least one) and
    ``out_data`` (the oldest entry) come from flops; ``out_data`` is stable
    while ``out_valid`` is high and ``out_ready`` low. Used as the s_axis input
-   buffer (inside fir_stream_ctl) and as the m_axis output buffer.
+   buffer (``u_in_buf`` inside fir_stream_ctl) and as the m_axis output
+   buffer (``u_out_buf`` in fir_top).
+
+dsp_axil_slave #(ADDR_W = 12, OUTSTANDING = 1)
+   The AXI4-Lite channels (``u_slave`` inside fir_axil_regs), turned into a
+   one-cycle register port: a write strobe ``slv_wr_en`` with the word address
+   ``slv_wr_word``, ``slv_wr_data`` and ``slv_wr_strb``, answered in the same
+   cycle by ``regs_wr_err``; a read strobe ``slv_rd_en`` with ``slv_rd_word``,
+   answered in the same cycle by ``regs_rd_data`` and ``regs_rd_err``. Every
+   output of the slave comes from a flop. The core sets OUTSTANDING = 1: one
+   write and one read in flight, a new request taken on the cycle after the
+   previous response handshake, which is the register timing given under
+   "Register map".
 
 fir_axil_regs
    The AXI4-Lite slave ports, ``cc_busy`` and ``cc_rejected`` in;
    ``regs_commit_start`` (one-cycle pulse from a flop; it rises on the edge
-   that executes the write, the edge after AW and W are both held, the same
+   that ends the write strobe, the edge after AW and W are both held, the same
    edge at which BVALID rises), ``regs_shadow_taps[N*BCOEFF]`` and ``regs_shadow_qout[QW]`` out.
-   STATUS.BUSY reads ``cc_busy | regs_commit_start``; the shadow is locked
-   under the same condition.
+   The register map behind dsp_axil_slave: the decode, the shadow bank, the
+   lock and the QOUT range check answer the slave's strobes. STATUS.BUSY reads
+   ``cc_busy | regs_commit_start``; the shadow is locked under the same
+   condition, so a write strobed while it holds is answered SLVERR.
 
 fir_commit_check
    ``regs_commit_start``, ``regs_shadow_taps``, ``ctl_swap_ok`` in;
@@ -554,16 +576,28 @@ The checkers in ``rtl/fir/checkers/`` are SystemVerilog modules bound to the
 units; they are never in the synthesis file list and run, with
 ``--assert``, in every Verilator test.
 
+The checkers of the shared cells live in ``rtl/common/checkers/`` and are
+listed in ``fir_checkers.f`` as well.
+
 =====================  ============================================================
 checker (bound to)     properties
 =====================  ============================================================
 dsp_axis_chk           VALID held until the handshake; DATA stable while VALID and
 (both stream ports)    not READY; VALID and READY never unknown out of reset
 dsp_axil_chk           per channel: VALID held until READY, payload stable while
-(fir_axil_regs)        held; B only after both AW and W, R only after AR; at most
-                       one write and one read outstanding; RESP only OKAY or SLVERR
-fir_axil_regs_chk      shadow taps and shadow Qout change only by an accepted write
-                       and never while BUSY; commit start only when not BUSY
+(inside                held; B only after both AW and W, R only after AR; at most
+dsp_axil_slave_chk)    one write and one read outstanding; RESP only OKAY or SLVERR
+dsp_axil_slave_chk     one strobe per request, in order, with its address, data and
+(u_slave)              strobes, on the first edge the request is complete and the
+                       response free; BRESP, RDATA and RRESP from the strobe
+                       cycle's answer; readies low from a complete request to its
+                       response handshake
+fir_axil_regs_chk      every write strobe answered SLVERR exactly for STATUS,
+                       unmapped offsets, QOUT above BACC-1 and while BUSY; read
+                       data and error from the map; shadow taps and shadow Qout
+                       equal a model of the accepted writes, change only by a
+                       write strobe and never while BUSY; commit start on the edge
+                       after an accepted COMMIT.START write, only when not BUSY
 fir_commit_check_chk   swap only while SWAP_PENDING and ctl_swap_ok; busy while a
                        check or a swap is pending; rejected is set only at the end
                        of a check and cleared only on a swap
@@ -576,8 +610,10 @@ fir_sample_buf_chk     the array changes only on a write
 fir_lane_chk           operands, product and accumulator hold when their enable is
                        low
 fir_final_add_chk      result and valid hold while advance is low
-fir_skid_buf_chk       never more than two entries; no push when not ready; output
-                       data stable while stalled
+dsp_skid_buf_chk       never more than two entries; no push when not ready; output
+(both buffers)         data the oldest entry, stable while stalled
+dsp_reset_sync_chk     internal reset low while aresetn is low; released only on
+(u_reset_sync)         the second rising edge after aresetn rises
 fir_top_chk            outputs never outnumber inputs; the engine holds at most one
                        output in issue plus the pipeline depth
 =====================  ============================================================

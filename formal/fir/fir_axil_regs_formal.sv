@@ -1,9 +1,9 @@
-// Formal harness of fir_axil_regs: one write and one read outstanding, B only after AW and
-// W and R only after AR, BVALID and RVALID (with their payloads) held until READY, legal
-// response codes, the response timing, the commit start pulse and the shadow lock. The AXI
-// master is free (no protocol rule is assumed); the commit check is free except that, as
-// that unit guarantees, busy rises only on the cycle after a commit start. Each assertion
-// mirrors one in dsp_axil_chk or fir_axil_regs_chk.
+// Formal harness of fir_axil_regs, the FIR register map on the dsp_axil_slave register port
+// (whose channel rules formal/common/dsp_axil_slave proves): the error answer of every write
+// and read, a reference model of the shadow registers built from the write strobes, the read
+// data, the shadow lock and the commit start pulse. The AXI master is free (no protocol rule
+// is assumed); the commit check is free except that, as that unit guarantees, busy rises only
+// on the cycle after a commit start. Each assertion mirrors one in fir_axil_regs_chk.
 module fir_axil_regs_formal #(
     parameter N      = 4,   // taps
     parameter BIN    = 8,   // input sample width, signed
@@ -33,7 +33,13 @@ module fir_axil_regs_formal #(
   `include "fir_regs.vh"
 
   localparam WORD_W = FIR_AXIL_AW - 2;
+  localparam [WORD_W-1:0] WORD_STATUS = FIR_REG_STATUS >> 2;
   localparam [WORD_W-1:0] WORD_COMMIT = FIR_REG_COMMIT >> 2;
+  localparam [WORD_W-1:0] WORD_QOUT = FIR_REG_QOUT >> 2;
+  localparam [WORD_W-1:0] WORD_COEFF = FIR_REG_COEFF_BASE >> 2;
+  localparam [WORD_W-1:0] N_WORDS = N;
+  localparam [FIR_QW-1:0] QOUT_RST = FIR_QOUT_RST;
+  localparam [FIR_QW-1:0] QOUT_MAX = BACC - 1;
 
   wire                s_axil_awready;
   wire                s_axil_wready;
@@ -83,136 +89,139 @@ module fir_axil_regs_formal #(
       .regs_shadow_qout (regs_shadow_qout)
   );
 
+  // The register port between the slave and the map, by hierarchical reference.
+  wire              wr_en = dut.slv_wr_en;
+  wire [WORD_W-1:0] wr_word = dut.slv_wr_word;
+  wire [      31:0] wr_data = dut.slv_wr_data;
+  wire [       3:0] wr_strb = dut.slv_wr_strb;
+  wire              wr_err = dut.regs_wr_err;
+  wire              rd_en = dut.slv_rd_en;
+  wire [WORD_W-1:0] rd_word = dut.slv_rd_word;
+  wire [      31:0] rd_data = dut.regs_rd_data;
+  wire              rd_err = dut.regs_rd_err;
+
   // Reset is asserted in the first cycle; afterwards it is free.
-  reg f_first = 1'b1;
+  reg               f_first = 1'b1;
 
   always @(posedge clk) begin
     f_first <= 1'b0;
   end
 
-  wire aw_hs = s_axil_awvalid && s_axil_awready;
-  wire w_hs = s_axil_wvalid && s_axil_wready;
-  wire b_hs = s_axil_bvalid && s_axil_bready;
-  wire ar_hs = s_axil_arvalid && s_axil_arready;
-  wire r_hs = s_axil_rvalid && s_axil_rready;
   wire busy = cc_busy || regs_commit_start;
 
   // ---------------------------------------------------------------------------
-  // Outstanding requests per channel (as in dsp_axil_chk).
+  // Reference shadow registers (as in fir_axil_regs_chk).
   // ---------------------------------------------------------------------------
-  reg [1:0] f_aw_open;
-  reg [1:0] f_w_open;
-  reg [1:0] f_ar_open;
+  reg [N*BCOEFF-1:0] f_taps;
+  reg [FIR_QW-1:0] f_qout;
+
+  function automatic [31:0] merge_bytes(input [31:0] old_image, input [31:0] new_data,
+                                        input [3:0] strb);
+    integer byte_idx;
+    begin
+      merge_bytes = old_image;
+      for (byte_idx = 0; byte_idx < 4; byte_idx = byte_idx + 1) begin
+        if (strb[byte_idx]) begin
+          merge_bytes[byte_idx*8+:8] = new_data[byte_idx*8+:8];
+        end
+      end
+    end
+  endfunction
+
+  wire is_commit = wr_word == WORD_COMMIT;
+  wire is_qout = wr_word == WORD_QOUT;
+  wire [WORD_W-1:0] wr_coeff_word = wr_word - WORD_COEFF;
+  wire is_coeff = wr_word >= WORD_COEFF && wr_coeff_word < N_WORDS;
+  wire [FIR_AW-1:0] tap_idx = wr_coeff_word[FIR_AW-1:0];
+  reg [BCOEFF-1:0] old_tap;
+  reg [BCOEFF-1:0] rd_tap;
+
+  // Read decode and the expected answer.
+  wire rd_is_status = rd_word == WORD_STATUS;
+  wire rd_is_commit = rd_word == WORD_COMMIT;
+  wire rd_is_qout = rd_word == WORD_QOUT;
+  wire [WORD_W-1:0] rd_coeff_word = rd_word - WORD_COEFF;
+  wire rd_is_coeff = rd_word >= WORD_COEFF && rd_coeff_word < N_WORDS;
+  wire rd_mapped = rd_is_status || rd_is_commit || rd_is_qout || rd_is_coeff;
+  wire [FIR_AW-1:0] rd_tap_idx = rd_coeff_word[FIR_AW-1:0];
+  wire [31:0] rd_status = ({31'd0, busy} << FIR_STATUS_BUSY) |
+      ({31'd0, cc_rejected} << FIR_STATUS_REJECTED);
+  wire [31:0] rd_expect = rd_is_status ? rd_status :
+      rd_is_qout ? {{(32 - FIR_QW) {1'b0}}, f_qout} :
+      rd_is_coeff ? {{(32 - BCOEFF) {rd_tap[BCOEFF-1]}}, rd_tap} : 32'd0;
+
+  wire [31:0] old_tap_image = {{(32 - BCOEFF) {old_tap[BCOEFF-1]}}, old_tap};
+  wire [31:0] new_tap_image = merge_bytes(old_tap_image, wr_data, wr_strb);
+  wire [31:0] new_qout_image = merge_bytes({{(32 - FIR_QW) {1'b0}}, f_qout}, wr_data, wr_strb);
+  wire [FIR_QW-1:0] new_qout = new_qout_image[FIR_QW-1:0];
+  wire static_err = !(is_commit || is_qout || is_coeff) || (is_qout && new_qout > QOUT_MAX);
+  wire exp_wr_err = static_err || busy;
+  wire start_bit = wr_strb[0] && wr_data[FIR_COMMIT_START];
+  wire wr_applies = wr_en && !exp_wr_err && wr_strb != 4'd0;
+  wire wr_commit_ok = wr_en && !exp_wr_err && is_commit && start_bit;
+
+  // Tap selection by constant indices (a variable part-select would leave undefined bits).
+  integer f_sel_idx;
+  integer f_wr_idx;
+
+  always @(*) begin
+    old_tap = {BCOEFF{1'b0}};
+    rd_tap  = {BCOEFF{1'b0}};
+    for (f_sel_idx = 0; f_sel_idx < N; f_sel_idx = f_sel_idx + 1) begin
+      if (tap_idx == f_sel_idx) begin
+        old_tap = f_taps[f_sel_idx*BCOEFF+:BCOEFF];
+      end
+      if (rd_tap_idx == f_sel_idx) begin
+        rd_tap = f_taps[f_sel_idx*BCOEFF+:BCOEFF];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      f_aw_open <= 2'd0;
-      f_w_open  <= 2'd0;
-      f_ar_open <= 2'd0;
-    end else begin
-      f_aw_open <= f_aw_open + {1'b0, aw_hs} - {1'b0, b_hs};
-      f_w_open  <= f_w_open + {1'b0, w_hs} - {1'b0, b_hs};
-      f_ar_open <= f_ar_open + {1'b0, ar_hs} - {1'b0, r_hs};
+      f_taps <= {N * BCOEFF{1'b0}};
+      f_qout <= QOUT_RST;
+    end else if (wr_applies) begin
+      for (f_wr_idx = 0; f_wr_idx < N; f_wr_idx = f_wr_idx + 1) begin
+        if (is_coeff && tap_idx == f_wr_idx) begin
+          f_taps[f_wr_idx*BCOEFF+:BCOEFF] <= new_tap_image[BCOEFF-1:0];
+        end
+      end
+      if (is_qout) begin
+        f_qout <= new_qout;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Write and read tracking (as in fir_axil_regs_chk): the halves of the next write, the
-  // open write from the edge both are accepted until its response completes, and the write
-  // being answered, for the lock seen at its B handshake.
-  // ---------------------------------------------------------------------------
-  reg f_aw_half;
-  reg f_w_half;
-  reg f_wr_open;
-  reg f_rd_open;
-  reg [WORD_W-1:0] f_aw_word;
-  reg [31:0] f_wdata;
-  reg [3:0] f_wstrb;
-  reg [WORD_W-1:0] f_wr_word;
-  reg [31:0] f_wr_data;
-  reg [3:0] f_wr_strb;
-
-  wire wr_acc = (aw_hs || f_aw_half) && (w_hs || f_w_half);
-  wire [WORD_W-1:0] cur_word = aw_hs ? s_axil_awaddr[FIR_AXIL_AW-1:2] : f_aw_word;
-  wire [31:0] cur_data = w_hs ? s_axil_wdata : f_wdata;
-  wire [3:0] cur_strb = w_hs ? s_axil_wstrb : f_wstrb;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      f_aw_half <= 1'b0;
-      f_w_half  <= 1'b0;
-      f_wr_open <= 1'b0;
-      f_rd_open <= 1'b0;
-    end else begin
-      f_aw_half <= !wr_acc && (f_aw_half || aw_hs);
-      f_w_half  <= !wr_acc && (f_w_half || w_hs);
-      f_wr_open <= wr_acc || (f_wr_open && !b_hs);
-      f_rd_open <= ar_hs || (f_rd_open && !r_hs);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (aw_hs) begin
-      f_aw_word <= s_axil_awaddr[FIR_AXIL_AW-1:2];
-    end
-    if (w_hs) begin
-      f_wdata <= s_axil_wdata;
-      f_wstrb <= s_axil_wstrb;
-    end
-    if (wr_acc) begin
-      f_wr_word <= cur_word;
-      f_wr_data <= cur_data;
-      f_wr_strb <= cur_strb;
-    end
-  end
-
-  wire f_is_commit = (f_wr_word == WORD_COMMIT);
-  wire f_start_bit = f_wr_strb[0] && f_wr_data[FIR_COMMIT_START];
-  wire b_commit_ok = b_hs && f_is_commit && f_start_bit && (s_axil_bresp == FIR_RESP_OKAY);
-  wire lock = busy || b_commit_ok;
-
-  // ---------------------------------------------------------------------------
-  // Registered copies standing in for $past (two cycles deep for the response timing).
+  // Registered copies standing in for $past.
   // ---------------------------------------------------------------------------
   reg f_prev_rst_n = 1'b0;
-  reg f_prev2_rst_n = 1'b0;
-  reg f_prev_b_wait;
-  reg f_prev_r_wait;
-  reg [1:0] f_prev_bresp;
-  reg [1:0] f_prev_rresp;
-  reg [31:0] f_prev_rdata;
-  reg f_prev_lock;
+  reg f_prev_wr_en;
+  reg f_prev_busy;
   reg [N*BCOEFF-1:0] f_prev_taps;
   reg [FIR_QW-1:0] f_prev_qout;
   reg f_prev_start;
-  reg f_prev_busy;
-  reg f_prev_wr_acc;
-  reg f_prev2_wr_acc;
-  reg f_prev_ar_hs;
-  reg f_prev2_ar_hs;
+  reg f_prev_cc_busy;
+  reg f_prev_commit_ok;
+  reg f_prev_bvalid;
+  reg f_prev_locked_wr;
 
   always @(posedge clk) begin
-    f_prev_rst_n   <= rst_n;
-    f_prev2_rst_n  <= f_prev_rst_n;
-    f_prev_b_wait  <= s_axil_bvalid && !s_axil_bready;
-    f_prev_r_wait  <= s_axil_rvalid && !s_axil_rready;
-    f_prev_bresp   <= s_axil_bresp;
-    f_prev_rresp   <= s_axil_rresp;
-    f_prev_rdata   <= s_axil_rdata;
-    f_prev_lock    <= lock;
-    f_prev_taps    <= regs_shadow_taps;
-    f_prev_qout    <= regs_shadow_qout;
-    f_prev_start   <= regs_commit_start;
-    f_prev_busy    <= cc_busy;
-    f_prev_wr_acc  <= wr_acc;
-    f_prev2_wr_acc <= f_prev_wr_acc;
-    f_prev_ar_hs   <= ar_hs;
-    f_prev2_ar_hs  <= f_prev_ar_hs;
+    f_prev_rst_n     <= rst_n;
+    f_prev_wr_en     <= wr_en;
+    f_prev_busy      <= busy;
+    f_prev_taps      <= regs_shadow_taps;
+    f_prev_qout      <= regs_shadow_qout;
+    f_prev_start     <= regs_commit_start;
+    f_prev_cc_busy   <= cc_busy;
+    f_prev_commit_ok <= wr_commit_ok;
+    f_prev_bvalid    <= s_axil_bvalid;
+    f_prev_locked_wr <= wr_en && busy && !static_err;
   end
 
   wire f_live = rst_n;
   wire f_live2 = rst_n && f_prev_rst_n;
-  wire f_live3 = f_live2 && f_prev2_rst_n;
   wire f_release = rst_n && !f_prev_rst_n;
 
   // Environment: the commit check raises busy only on the cycle after a commit start.
@@ -220,7 +229,7 @@ module fir_axil_regs_formal #(
     if (f_first) begin
       assume (!rst_n);
     end
-    if (f_live2 && cc_busy && !f_prev_busy) begin
+    if (f_live2 && cc_busy && !f_prev_cc_busy) begin
       assume (f_prev_start);
     end
   end
@@ -230,49 +239,29 @@ module fir_axil_regs_formal #(
   // ---------------------------------------------------------------------------
   always @(*) begin
     if (f_live) begin
-      f_b_after_aw_w : assert (!s_axil_bvalid || (f_aw_open != 2'd0 && f_w_open != 2'd0));
-      f_r_after_ar : assert (!s_axil_rvalid || f_ar_open != 2'd0);
-      f_one_aw : assert (!aw_hs || f_aw_open == 2'd0 || b_hs);
-      f_one_w : assert (!w_hs || f_w_open == 2'd0 || b_hs);
-      f_one_ar : assert (!ar_hs || f_ar_open == 2'd0 || r_hs);
-      f_open_range : assert (f_aw_open <= 2'd1 && f_w_open <= 2'd1 && f_ar_open <= 2'd1);
-      f_bresp_legal :
-      assert (!s_axil_bvalid || s_axil_bresp == FIR_RESP_OKAY || s_axil_bresp == FIR_RESP_SLVERR);
-      f_rresp_legal :
-      assert (!s_axil_rvalid || s_axil_rresp == FIR_RESP_OKAY || s_axil_rresp == FIR_RESP_SLVERR);
-      f_w_after_b : assert (!(aw_hs || w_hs) || !f_wr_open);
-      f_ar_after_r : assert (!ar_hs || !f_rd_open);
+      f_wr_err_static : assert (!(wr_en && static_err) || wr_err);
+      f_wr_err_locked : assert (!(wr_en && busy) || wr_err);
+      f_wr_ok : assert (!(wr_en && !exp_wr_err) || !wr_err);
+      f_shadow_model : assert (regs_shadow_taps == f_taps && regs_shadow_qout == f_qout);
       f_commit_not_busy : assert (!regs_commit_start || !cc_busy);
+      f_rd_err : assert (!rd_en || rd_err == !rd_mapped);
+      f_rd_data : assert (!rd_en || rd_data == rd_expect);
     end
     if (f_live2) begin
-      if (f_prev_b_wait) begin
-        f_b_valid_held : assert (s_axil_bvalid);
-        f_b_stable : assert (s_axil_bresp == f_prev_bresp);
+      if (!f_prev_wr_en) begin
+        f_shadow_by_write :
+        assert (regs_shadow_taps == f_prev_taps && regs_shadow_qout == f_prev_qout);
       end
-      if (f_prev_r_wait) begin
-        f_r_valid_held : assert (s_axil_rvalid);
-        f_r_stable : assert (s_axil_rdata == f_prev_rdata && s_axil_rresp == f_prev_rresp);
-      end
-      if (f_prev_lock) begin
+      if (f_prev_busy) begin
         f_shadow_locked :
         assert (regs_shadow_taps == f_prev_taps && regs_shadow_qout == f_prev_qout);
       end
+      f_commit_start : assert (regs_commit_start == f_prev_commit_ok);
       if (f_prev_start) begin
         f_commit_pulse : assert (!regs_commit_start);
       end
-      if (f_prev_wr_acc) begin
-        f_b_timing_low : assert (!s_axil_bvalid);
-      end
-      if (f_prev_ar_hs) begin
-        f_r_timing_low : assert (!s_axil_rvalid);
-      end
-    end
-    if (f_live3) begin
-      if (f_prev2_wr_acc) begin
-        f_b_timing_high : assert (s_axil_bvalid);
-      end
-      if (f_prev2_ar_hs) begin
-        f_r_timing_high : assert (s_axil_rvalid);
+      if (regs_commit_start) begin
+        f_commit_with_bvalid : assert (s_axil_bvalid && !f_prev_bvalid);
       end
     end
     if (f_release) begin
@@ -280,14 +269,16 @@ module fir_axil_regs_formal #(
     end
   end
 
-  // Reachability of the proved behaviour (cover task): a commit start, a write answered
-  // SLVERR while locked, a held B and a held R.
+  // Reachability of the proved behaviour (cover task): a commit start, a locked write answered
+  // SLVERR on the bus, a coefficient written, a QOUT range error and STATUS read while busy.
   always @(*) begin
     if (f_live) begin
       c_commit : cover (regs_commit_start);
-      c_locked_slverr : cover (b_hs && f_prev_lock && s_axil_bresp == FIR_RESP_SLVERR);
-      c_b_wait : cover (s_axil_bvalid && !s_axil_bready);
-      c_r_wait : cover (s_axil_rvalid && !s_axil_rready);
+      c_locked_slverr :
+      cover (f_live2 && f_prev_locked_wr && s_axil_bvalid && s_axil_bresp == FIR_RESP_SLVERR);
+      c_write_coeff : cover (wr_applies && is_coeff);
+      c_qout_range_err : cover (wr_en && is_qout && static_err);
+      c_status_busy : cover (rd_en && rd_is_status && busy);
     end
   end
 

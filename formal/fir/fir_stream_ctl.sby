@@ -15,13 +15,13 @@ n33_l4_cover: depth 16
 n33_l4_cover: smtbmc yices
 
 [script]
-defaults_pdr: read_slang -I . fir_skid_buf.v fir_stream_ctl.v fir_stream_ctl_formal.sv --top fir_stream_ctl_formal
-n33_l4_pdr: read_slang -I . -G N=33 -G L=4 fir_skid_buf.v fir_stream_ctl.v fir_stream_ctl_formal.sv --top fir_stream_ctl_formal
-n33_l4_cover: read_slang -I . -G N=33 -G L=4 fir_skid_buf.v fir_stream_ctl.v fir_stream_ctl_formal.sv --top fir_stream_ctl_formal
+defaults_pdr: read_slang -I . dsp_skid_buf.v fir_stream_ctl.v fir_stream_ctl_formal.sv --top fir_stream_ctl_formal
+n33_l4_pdr: read_slang -I . -G N=33 -G L=4 dsp_skid_buf.v fir_stream_ctl.v fir_stream_ctl_formal.sv --top fir_stream_ctl_formal
+n33_l4_cover: read_slang -I . -G N=33 -G L=4 dsp_skid_buf.v fir_stream_ctl.v fir_stream_ctl_formal.sv --top fir_stream_ctl_formal
 prep -top fir_stream_ctl_formal
 
 [files]
-../../rtl/fir/fir_skid_buf.v
+../../rtl/common/dsp_skid_buf.v
 ../../rtl/fir/fir_stream_ctl.v
 ../../rtl/fir/fir_params.vh
 fir_stream_ctl_formal.sv

@@ -1,5 +1,6 @@
-rtl/fir/fir_reset_sync.v
-rtl/fir/fir_skid_buf.v
+rtl/common/dsp_reset_sync.v
+rtl/common/dsp_skid_buf.v
+rtl/common/dsp_axil_slave.v
 rtl/fir/fir_axil_regs.v
 rtl/fir/fir_commit_check.v
 rtl/fir/fir_coeff_bank.v

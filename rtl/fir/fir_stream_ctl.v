@@ -60,7 +60,7 @@ module fir_stream_ctl #(
   wire ctl_in_valid;  // a sample waits for admission
   wire ctl_admit;  // pass 0 issues: the waiting sample enters the history
 
-  fir_skid_buf #(
+  dsp_skid_buf #(
       .WIDTH(BIN)
   ) u_in_buf (
       .clk      (clk),

@@ -120,7 +120,7 @@ module fir_top #(
   // ---------------------------------------------------------------------------
   // Units
   // ---------------------------------------------------------------------------
-  fir_reset_sync u_reset_sync (
+  dsp_reset_sync u_reset_sync (
       .clk       (aclk),
       .arst_n    (aresetn),
       .rst_n_sync(rst_n)
@@ -288,7 +288,7 @@ module fir_top #(
   );
 
   // Output buffer: m_axis_tvalid and m_axis_tdata come straight from its flops.
-  fir_skid_buf #(
+  dsp_skid_buf #(
       .WIDTH(FIR_MW)
   ) u_out_buf (
       .clk      (aclk),

@@ -1,9 +1,11 @@
 // AXI4-Lite protocol checker seen from a slave port: channel handshake rules for both sides,
-// response ordering, one outstanding write and one outstanding read, legal response codes.
+// response ordering, at most OUTSTANDING writes and OUTSTANDING reads in flight (the slave's
+// limit), legal response codes.
 `default_nettype none  // a misspelt bind connection must not become an implicit net
 module dsp_axil_chk #(
-    parameter int ADDR_W = 12,
-    parameter int DATA_W = 32
+    parameter int ADDR_W      = 12,
+    parameter int DATA_W      = 32,
+    parameter int OUTSTANDING = 2    // writes (and reads) the slave may have in flight
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -38,6 +40,8 @@ module dsp_axil_chk #(
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam int OPEN_W = 3;  // counts to 7: an excess over OUTSTANDING shows before it wraps
+  localparam logic [OPEN_W-1:0] OPEN_MAX = OPEN_W'(OUTSTANDING);
 
   wire aw_hs = awvalid && awready;
   wire w_hs = wvalid && wready;
@@ -46,19 +50,19 @@ module dsp_axil_chk #(
   wire r_hs = rvalid && rready;
 
   // Accepted requests whose response has not completed yet, counted per channel.
-  logic [1:0] chk_aw_open;
-  logic [1:0] chk_w_open;
-  logic [1:0] chk_ar_open;
+  logic [OPEN_W-1:0] chk_aw_open;
+  logic [OPEN_W-1:0] chk_w_open;
+  logic [OPEN_W-1:0] chk_ar_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chk_aw_open <= 2'd0;
-      chk_w_open  <= 2'd0;
-      chk_ar_open <= 2'd0;
+      chk_aw_open <= '0;
+      chk_w_open  <= '0;
+      chk_ar_open <= '0;
     end else begin
-      chk_aw_open <= chk_aw_open + {1'b0, aw_hs} - {1'b0, b_hs};
-      chk_w_open  <= chk_w_open + {1'b0, w_hs} - {1'b0, b_hs};
-      chk_ar_open <= chk_ar_open + {1'b0, ar_hs} - {1'b0, r_hs};
+      chk_aw_open <= chk_aw_open + OPEN_W'(aw_hs) - OPEN_W'(b_hs);
+      chk_w_open  <= chk_w_open + OPEN_W'(w_hs) - OPEN_W'(b_hs);
+      chk_ar_open <= chk_ar_open + OPEN_W'(ar_hs) - OPEN_W'(r_hs);
     end
   end
 
@@ -109,28 +113,28 @@ module dsp_axil_chk #(
   // Response ordering and outstanding transactions.
   // ---------------------------------------------------------------------------
   a_b_after_aw_w :
-  assert property (bvalid |-> chk_aw_open != 2'd0 && chk_w_open != 2'd0)
+  assert property (bvalid |-> chk_aw_open != '0 && chk_w_open != '0)
   else $error("AXI4-Lite: BVALID before both AW and W were accepted");
 
   a_r_after_ar :
-  assert property (rvalid |-> chk_ar_open != 2'd0)
+  assert property (rvalid |-> chk_ar_open != '0)
   else $error("AXI4-Lite: RVALID before AR was accepted");
 
-  a_one_aw :
-  assert property (aw_hs |-> chk_aw_open == 2'd0 || b_hs)
-  else $error("AXI4-Lite: a second write address accepted while a write is outstanding");
+  a_aw_limit :
+  assert property (aw_hs |-> chk_aw_open < OPEN_MAX || b_hs)
+  else $error("AXI4-Lite: a write address accepted beyond the writes the slave may hold");
 
-  a_one_w :
-  assert property (w_hs |-> chk_w_open == 2'd0 || b_hs)
-  else $error("AXI4-Lite: a second write data beat accepted while a write is outstanding");
+  a_w_limit :
+  assert property (w_hs |-> chk_w_open < OPEN_MAX || b_hs)
+  else $error("AXI4-Lite: a write data beat accepted beyond the writes the slave may hold");
 
-  a_one_ar :
-  assert property (ar_hs |-> chk_ar_open == 2'd0 || r_hs)
-  else $error("AXI4-Lite: a second read address accepted while a read is outstanding");
+  a_ar_limit :
+  assert property (ar_hs |-> chk_ar_open < OPEN_MAX || r_hs)
+  else $error("AXI4-Lite: a read address accepted beyond the reads the slave may hold");
 
   a_open_range :
-  assert property (chk_aw_open <= 2'd1 && chk_w_open <= 2'd1 && chk_ar_open <= 2'd1)
-  else $error("AXI4-Lite: more than one write or read outstanding");
+  assert property (chk_aw_open <= OPEN_MAX && chk_w_open <= OPEN_MAX && chk_ar_open <= OPEN_MAX)
+  else $error("AXI4-Lite: more writes or reads outstanding than the slave may hold");
 
   a_bresp_legal :
   assert property (bvalid |-> bresp == RESP_OKAY || bresp == RESP_SLVERR)
@@ -164,10 +168,10 @@ module dsp_axil_chk #(
   else $error("AXI4-Lite: a response is pending when reset releases");
 
   c_aw_before_w :
-  cover property (aw_hs && !w_hs && chk_w_open == 2'd0);
+  cover property (aw_hs && !w_hs && chk_w_open == chk_aw_open);
 
   c_w_before_aw :
-  cover property (w_hs && !aw_hs && chk_aw_open == 2'd0);
+  cover property (w_hs && !aw_hs && chk_aw_open == chk_w_open);
 
   c_aw_w_together :
   cover property (aw_hs && w_hs);
@@ -183,6 +187,12 @@ module dsp_axil_chk #(
 
   c_r_slverr :
   cover property (r_hs && rresp == RESP_SLVERR);
+
+  c_write_behind :
+  cover property (aw_hs && chk_aw_open != '0 && !b_hs);
+
+  c_read_behind :
+  cover property (ar_hs && chk_ar_open != '0 && !r_hs);
 
 endmodule
 

@@ -1,5 +1,6 @@
-// Reference model of the two-entry skid buffer, rebuilt from its handshakes: the occupancy
-// and the two entries, oldest in entry 0. Shared by fir_skid_buf_chk and the formal harness.
+// Reference model of a two-entry FIFO rebuilt from its handshakes: the occupancy and the two
+// entries, oldest in entry 0. Shared by dsp_skid_buf_chk and its formal harness, and used by
+// dsp_axil_slave_chk for the queues of accepted requests.
 `default_nettype none  // a misspelt connection must not become an implicit net
 module dsp_skid_ref #(
     parameter int WIDTH = 8

@@ -1,8 +1,9 @@
 rtl/common/checkers/dsp_axis_chk.sv
 rtl/common/checkers/dsp_axil_chk.sv
 rtl/common/checkers/dsp_skid_ref.sv
-rtl/fir/checkers/fir_reset_sync_chk.sv
-rtl/fir/checkers/fir_skid_buf_chk.sv
+rtl/common/checkers/dsp_reset_sync_chk.sv
+rtl/common/checkers/dsp_skid_buf_chk.sv
+rtl/common/checkers/dsp_axil_slave_chk.sv
 rtl/fir/checkers/fir_axil_regs_chk.sv
 rtl/fir/checkers/fir_commit_check_chk.sv
 rtl/fir/checkers/fir_coeff_bank_chk.sv

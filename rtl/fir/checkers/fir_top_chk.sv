@@ -104,7 +104,7 @@ module fir_top_chk #(
       .data (m_axis_tdata)
   );
 
-  // The AXI4-Lite rules are checked by fir_axil_regs_chk, bound to the register file.
+  // The AXI4-Lite rules are checked by dsp_axil_slave_chk, bound to the register file's slave.
 
   // ---------------------------------------------------------------------------
   // Outputs in flight: accepted samples not yet delivered, and admitted outputs not yet in

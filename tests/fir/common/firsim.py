@@ -29,11 +29,23 @@ def checker_sources():
     return dspsim.checker_sources(BLOCK)
 
 
+def common_sources():
+    """The common cells named in the block's file lists: their RTL and their bound checkers
+    (the generic checkers excluded, they are always added)."""
+    common = REPO / "rtl" / "common"
+    cells = [f for f in rtl_sources() if f.parent == common]
+    checkers = [f for f in checker_sources()
+                if f.parent == COMMON_CHK_DIR and f not in GENERIC_CHECKERS]
+    return cells, checkers
+
+
 def unit_sources(units):
-    """RTL files of the named units plus their bound checkers (all must exist)."""
-    files = [RTL_DIR / f"{unit}.v" for unit in units]
+    """RTL files of the named units, the common cells the block uses, and all their bound
+    checkers (all must exist). A common cell that the unit does not instantiate is harmless."""
+    cells, cell_checkers = common_sources()
+    files = [RTL_DIR / f"{unit}.v" for unit in units] + cells
     files += GENERIC_CHECKERS
-    files += [CHK_DIR / f"{unit}_chk.sv" for unit in units]
+    files += [CHK_DIR / f"{unit}_chk.sv" for unit in units] + cell_checkers
     missing = [str(f) for f in files if not f.is_file()]
     if missing:
         raise FileNotFoundError("missing source or checker: " + ", ".join(missing))

@@ -1,4 +1,4 @@
-"""Unit test of fir_stream_ctl (with its fir_skid_buf input buffer) against a cycle model.
+"""Unit test of fir_stream_ctl (with its dsp_skid_buf input buffer) against a cycle model.
 
 The model is the sequencer of doc/fir/spec.rst ("Folded schedule", "Pipeline", "Latency",
 "Reset"): a two-entry input buffer with a registered ready, admission of a sample when the
@@ -559,5 +559,5 @@ async def test_random(dut):
 
 @pytest.mark.parametrize("set_name", list(PARAMETER_SETS))
 def test_fir_stream_ctl_sim(set_name):
-    run_unit(["fir_stream_ctl", "fir_skid_buf"], "fir_stream_ctl", "test_fir_stream_ctl",
+    run_unit(["fir_stream_ctl"], "fir_stream_ctl", "test_fir_stream_ctl",
              "ut1_fir_stream_ctl", set_name, with_defaults(PARAMETER_SETS[set_name]), seed=5100)

@@ -1,7 +1,7 @@
-// Checker of fir_reset_sync: the internal reset follows an asserted aresetn at once, and
-// releases only on a clock edge, on the second rising edge after aresetn rises.
+// Checker of dsp_reset_sync: the internal reset follows an asserted arst_n at once, and
+// releases only on a clock edge, on the second rising edge after arst_n rises.
 `default_nettype none  // a misspelt bind connection must not become an implicit net
-module fir_reset_sync_chk (
+module dsp_reset_sync_chk (
     input logic clk,
     input logic arst_n,
     input logic rst_n_sync
@@ -20,7 +20,7 @@ module fir_reset_sync_chk (
     chk_sync_low_at_fall <= chk_sync_low;
   end
 
-  // aresetn was low at some time since the previous rising edge, short pulses between two
+  // arst_n was low at some time since the previous rising edge, short pulses between two
   // edges included (a sampled value alone misses them).
   logic chk_arst_dip;
 
@@ -36,37 +36,37 @@ module fir_reset_sync_chk (
 
   a_assert_follows :
   assert property (@(posedge clk) chk_arst_low |-> chk_sync_low)
-  else $error("fir_reset_sync: internal reset released while aresetn is low");
+  else $error("dsp_reset_sync: internal reset released while arst_n is low");
 
   a_assert_follows_low_phase :
   assert property (@(negedge clk) chk_arst_low |-> chk_sync_low)
-  else $error("fir_reset_sync: internal reset released while aresetn is low");
+  else $error("dsp_reset_sync: internal reset released while arst_n is low");
 
   a_release_on_rising_edge :
   assert property (@(posedge clk) disable iff (chk_arst_any) $fell(
       chk_sync_low
   ) |-> !chk_sync_low_at_fall)
-  else $error("fir_reset_sync: internal reset released between clock edges");
+  else $error("dsp_reset_sync: internal reset released between clock edges");
 
-  // The first edge of a cycle in which aresetn stayed high clocks the second flop: the
+  // The first edge of a cycle in which arst_n stayed high clocks the second flop: the
   // internal reset is high from the next edge on.
   a_release_two_edges :
   assert property (@(posedge clk) disable iff (chk_arst_any) $fell(
       chk_arst_any
   ) |-> chk_sync_low ##1 !chk_sync_low)
-  else $error("fir_reset_sync: internal reset not released on the second edge after aresetn");
+  else $error("dsp_reset_sync: internal reset not released on the second edge after arst_n");
 
-  a_release_needs_aresetn :
+  a_release_needs_arst_n :
   assert property (@(posedge clk) disable iff (chk_arst_any) $fell(
       chk_sync_low
   ) |-> !$past(
       chk_arst_any
   ))
-  else $error("fir_reset_sync: internal reset released less than two edges after aresetn");
+  else $error("dsp_reset_sync: internal reset released less than two edges after arst_n");
 
   a_known :
   assert property (@(posedge clk) disable iff (chk_arst_low) !$isunknown(chk_sync_low))
-  else $error("fir_reset_sync: internal reset is X or Z");
+  else $error("dsp_reset_sync: internal reset is X or Z");
 
   c_release :
   cover property (@(posedge clk) $fell(chk_sync_low));
@@ -76,7 +76,7 @@ module fir_reset_sync_chk (
 
 endmodule
 
-bind fir_reset_sync fir_reset_sync_chk u_fir_reset_sync_chk (
+bind dsp_reset_sync dsp_reset_sync_chk u_dsp_reset_sync_chk (
     .clk       (clk),
     .arst_n    (arst_n),
     .rst_n_sync(rst_n_sync)

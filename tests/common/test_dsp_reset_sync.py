@@ -1,8 +1,9 @@
-"""Unit test of fir_reset_sync against a two-flop model of the reset synchroniser.
+"""Unit test of dsp_reset_sync against a two-flop model of the reset synchroniser.
 
 The model clears both flops the moment arst_n is low (asynchronous assert) and, on every
 rising edge with arst_n high, shifts a one into the first flop and the first into the second,
-so rst_n_sync rises on the second rising edge after arst_n rises (doc/fir/spec.rst, "Reset").
+so rst_n_sync rises on the second rising edge after arst_n rises (the shared cells'
+specification, the reset synchroniser).
 """
 
 import random
@@ -11,10 +12,13 @@ from pathlib import Path
 
 import cocotb
 import pytest
+from cocotb.handle import Immediate
 from cocotb.triggers import RisingEdge, Timer
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
-from unitbench import run_unit, start_clock, watchdog  # noqa: E402
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
+from cellsim import run_cell  # noqa: E402
+from dspbench import Watchdog, start_clock  # noqa: E402
 
 SEED_RANDOM_PULSES = 7101
 SEED_GLITCHES = 7102
@@ -52,8 +56,11 @@ class Bench:
         self.name = name
         self.model = ResetSyncModel()
         self.edges = 0
-        start_clock(dut.clk)
-        cocotb.start_soon(watchdog(dut.clk, WATCHDOG_CYCLES, name))
+        # The clock starts low, so that the first rising edge comes after the test has set
+        # arst_n; the edges keep their phase relation to the test's timers.
+        dut.clk.value = Immediate(0)
+        start_clock(dut.clk, start_high=False)
+        Watchdog(dut.clk, WATCHDOG_CYCLES, name)
 
     def check(self, where):
         expected = self.model.output()
@@ -200,6 +207,5 @@ async def test_random_pulses(dut):
 
 
 @pytest.mark.parametrize("set_name", ["default"])
-def test_fir_reset_sync_sim(set_name):
-    run_unit(["fir_reset_sync"], "fir_reset_sync", "test_fir_reset_sync", "ut1_fir_reset_sync", set_name,
-             {}, seed=7100)
+def test_dsp_reset_sync_sim(set_name):
+    run_cell("dsp_reset_sync", "test_dsp_reset_sync", set_name, {}, seed=7100)

@@ -1,6 +1,6 @@
-"""Unit test of fir_skid_buf against a two-entry FIFO model, checked every cycle.
+"""Unit test of dsp_skid_buf against a two-entry FIFO model, checked every cycle.
 
-The model follows doc/fir/spec.rst, "Units and their interfaces": in_ready while fewer than
+The model follows the shared cells' specification (the skid buffer): in_ready while fewer than
 two entries are held, out_valid while at least one is, out_data the oldest entry, all from
 flops, and out_data stable while out_valid is high and out_ready low. The upstream driver
 obeys the AXI4-Stream rules (valid and data held until the handshake).
@@ -14,8 +14,10 @@ import cocotb
 import pytest
 from cocotb.triggers import ReadOnly, Timer
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
-from unitbench import edge_then_settle, env_params, run_unit, start_clock, watchdog  # noqa: E402
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "lib"))
+from cellsim import run_cell  # noqa: E402
+from dspbench import Watchdog, edge_then_settle, env_params, start_clock  # noqa: E402
 
 WATCHDOG_CYCLES = 20000
 DEPTH = 2
@@ -81,7 +83,7 @@ class Bench:
         dut.in_data.value = 0
         dut.out_ready.value = 0
         start_clock(dut.clk)
-        cocotb.start_soon(watchdog(dut.clk, WATCHDOG_CYCLES, name))
+        Watchdog(dut.clk, WATCHDOG_CYCLES, name)
 
     def observe(self):
         return {
@@ -286,6 +288,5 @@ async def test_random_traffic(dut):
 
 
 @pytest.mark.parametrize("width", [8, 13])
-def test_fir_skid_buf_sim(width):
-    run_unit(["fir_skid_buf"], "fir_skid_buf", "test_fir_skid_buf", "ut1_fir_skid_buf", f"w{width}",
-             {"WIDTH": width}, seed=8100 + width)
+def test_dsp_skid_buf_sim(width):
+    run_cell("dsp_skid_buf", "test_dsp_skid_buf", f"w{width}", {"WIDTH": width}, seed=8100 + width)

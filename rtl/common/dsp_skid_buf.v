@@ -2,7 +2,7 @@
 // straight from flops, so no path runs combinationally from one side to the other, and
 // one push and one pop per cycle are sustained. The data registers load only on a push
 // or on a pop that moves the second entry forward.
-module fir_skid_buf #(
+module dsp_skid_buf #(
     parameter WIDTH = 8  // payload width
 ) (
     input  wire             clk,

@@ -1,7 +1,7 @@
-// Reset synchroniser wrapper: asserts the internal active-low reset asynchronously with
+// Reset synchroniser: asserts the internal active-low reset asynchronously with
 // arst_n and releases it synchronously, on the second rising edge of clk after arst_n
-// rises. The only place the core synchronises a reset.
-module fir_reset_sync (
+// rises. The only reset synchroniser of a block.
+module dsp_reset_sync (
     input  wire clk,
     input  wire arst_n,
     output wire rst_n_sync

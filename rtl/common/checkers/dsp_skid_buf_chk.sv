@@ -1,7 +1,7 @@
-// Checker of fir_skid_buf: a two-entry FIFO whose occupancy is rebuilt from the handshakes.
+// Checker of dsp_skid_buf: a two-entry FIFO whose occupancy is rebuilt from the handshakes.
 // in_ready and out_valid must follow the occupancy, and out_data must be the oldest entry.
 `default_nettype none  // a misspelt bind connection must not become an implicit net
-module fir_skid_buf_chk #(
+module dsp_skid_buf_chk #(
     parameter int WIDTH = 8
 ) (
     input logic             clk,
@@ -48,41 +48,41 @@ module fir_skid_buf_chk #(
 
   a_count_range :
   assert property (chk_count <= DEPTH)
-  else $error("fir_skid_buf: more than two entries");
+  else $error("dsp_skid_buf: more than two entries");
 
   // in_ready comes from a flop that is low in reset, so it may rise one edge after the release.
   a_in_ready :
   assert property (!$fell(chk_in_reset) |-> in_ready == (chk_count < DEPTH))
-  else $error("fir_skid_buf: in_ready does not match fewer than two entries");
+  else $error("dsp_skid_buf: in_ready does not match fewer than two entries");
 
   a_no_push_when_full :
   assert property (in_ready |-> chk_count < DEPTH)
-  else $error("fir_skid_buf: in_ready high with two entries");
+  else $error("dsp_skid_buf: in_ready high with two entries");
 
   a_out_valid :
   assert property (out_valid == (chk_count != 2'd0))
-  else $error("fir_skid_buf: out_valid does not match at least one entry");
+  else $error("dsp_skid_buf: out_valid does not match at least one entry");
 
   a_out_data :
   assert property (out_valid |-> out_data == chk_entry0)
-  else $error("fir_skid_buf: out_data is not the oldest entry");
+  else $error("dsp_skid_buf: out_data is not the oldest entry");
 
   a_out_stable :
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_data))
-  else $error("fir_skid_buf: output changed while stalled");
+  else $error("dsp_skid_buf: output changed while stalled");
 
   // Low-power contract: the head entry loads only on a push or when a pop moves the queue.
   a_head_gated :
   assert property (!push && !pop |=> $stable(out_data))
-  else $error("fir_skid_buf: output data changed without a push or a pop");
+  else $error("dsp_skid_buf: output data changed without a push or a pop");
 
   a_empty_at_release :
   assert property ($fell(chk_in_reset) |-> !out_valid)
-  else $error("fir_skid_buf: not empty when reset releases");
+  else $error("dsp_skid_buf: not empty when reset releases");
 
   a_known :
   assert property (!$isunknown({in_ready, out_valid}))
-  else $error("fir_skid_buf: in_ready or out_valid is X or Z");
+  else $error("dsp_skid_buf: in_ready or out_valid is X or Z");
 
   c_full :
   cover property (chk_count == DEPTH);
@@ -98,9 +98,9 @@ module fir_skid_buf_chk #(
 
 endmodule
 
-bind fir_skid_buf fir_skid_buf_chk #(
+bind dsp_skid_buf dsp_skid_buf_chk #(
     .WIDTH(WIDTH)
-) u_fir_skid_buf_chk (
+) u_dsp_skid_buf_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .in_valid (in_valid),

@@ -1,7 +1,7 @@
-// Formal harness of fir_skid_buf: a reference two-entry FIFO rebuilt from the handshakes
+// Formal harness of dsp_skid_buf: a reference two-entry FIFO rebuilt from the handshakes
 // proves the occupancy, in_ready and out_valid against it, and the data order (out_data is
-// always the oldest entry). Each assertion mirrors one in fir_skid_buf_chk.
-module fir_skid_buf_formal #(
+// always the oldest entry). Each assertion mirrors one in dsp_skid_buf_chk.
+module dsp_skid_buf_formal #(
     parameter WIDTH = 8  // payload width
 ) (
     input wire             clk,
@@ -17,7 +17,7 @@ module fir_skid_buf_formal #(
   wire             out_valid;
   wire [WIDTH-1:0] out_data;
 
-  fir_skid_buf #(
+  dsp_skid_buf #(
       .WIDTH(WIDTH)
   ) dut (
       .clk      (clk),

@@ -1,0 +1,84 @@
+"""Elaboration checks of dsp_axil_slave with Verilator, slang, Yosys and Icarus.
+
+ADDR_W outside 3..32 and OUTSTANDING outside 1..2 stop each tool with the missing module that
+names the broken rule (and not the other one); the corners of both ranges build.
+"""
+
+import os
+import shutil
+import subprocess
+from pathlib import Path
+
+import pytest
+
+REPO = Path(__file__).resolve().parents[2]
+SOURCE = "rtl/common/dsp_axil_slave.v"
+TOP = "dsp_axil_slave"
+TIMEOUT_S = 120
+
+ADDR_W_RANGE = "dsp_illegal_addr_w_out_of_range"
+OUTSTANDING_RANGE = "dsp_illegal_outstanding_out_of_range"
+RULE_MODULES = [ADDR_W_RANGE, OUTSTANDING_RANGE]
+
+ILLEGAL_SETS = [
+    ({"ADDR_W": 2}, ADDR_W_RANGE),
+    ({"ADDR_W": 33}, ADDR_W_RANGE),
+    ({"OUTSTANDING": 0}, OUTSTANDING_RANGE),
+    ({"OUTSTANDING": 3}, OUTSTANDING_RANGE),
+]
+LEGAL_SETS = [{}, {"ADDR_W": 3, "OUTSTANDING": 1}, {"ADDR_W": 32, "OUTSTANDING": 2}]
+TOOLS = ["verilator", "slang", "yosys", "iverilog"]
+
+
+def build_command(tool, params):
+    if tool == "verilator":
+        return ["verilator", "--lint-only", "-Wno-fatal", *[f"-G{k}={v}" for k, v in params.items()],
+                SOURCE, "--top-module", TOP]
+    if tool == "slang":
+        overrides = []
+        for name, value in params.items():
+            overrides += ["-G", f"{name}={value}"]
+        return ["slang", *overrides, SOURCE, "--top", TOP]
+    if tool == "yosys":
+        script = f"read_verilog {SOURCE}; "
+        if params:
+            script += "chparam " + " ".join(f"-set {k} {v}" for k, v in params.items()) + f" {TOP}; "
+        return ["yosys", "-p", script + f"hierarchy -top {TOP} -check"]
+    if tool == "iverilog":
+        return ["iverilog", "-g2005", *[f"-P{TOP}.{k}={v}" for k, v in params.items()], "-s", TOP,
+                "-o", os.devnull, SOURCE]
+    raise ValueError(tool)
+
+
+def elaborate(tool, params):
+    if shutil.which(tool) is None:
+        pytest.fail(f"{tool} is not on PATH: the elaboration check cannot run")
+    command = build_command(tool, params)
+    try:
+        result = subprocess.run(command, cwd=REPO, env=dict(os.environ, TMPDIR="/tmp"), capture_output=True,
+                                text=True, timeout=TIMEOUT_S, check=False)
+    except subprocess.TimeoutExpired:
+        pytest.fail(f"{tool} timed out after {TIMEOUT_S} s: {' '.join(command)}")
+    return result.returncode, result.stdout + result.stderr
+
+
+def set_id(params):
+    return "-".join(f"{k}={v}" for k, v in params.items()) or "defaults"
+
+
+@pytest.mark.parametrize("tool", TOOLS)
+@pytest.mark.parametrize("params,rule_module", ILLEGAL_SETS, ids=[set_id(p) for p, _ in ILLEGAL_SETS])
+def test_illegal_set_stops_elaboration(params, rule_module, tool):
+    returncode, output = elaborate(tool, params)
+    assert returncode != 0, f"{tool} accepted the illegal set {params}:\n{output}"
+    assert rule_module in output, f"{tool} failed on {params} without naming {rule_module}:\n{output}"
+    others = [name for name in RULE_MODULES if name != rule_module and name in output]
+    assert not others, f"{tool} on {params} also names {others}:\n{output}"
+
+
+@pytest.mark.parametrize("tool", TOOLS)
+@pytest.mark.parametrize("params", LEGAL_SETS, ids=[set_id(p) for p in LEGAL_SETS])
+def test_legal_set_elaborates(params, tool):
+    returncode, output = elaborate(tool, params)
+    assert returncode == 0, f"{tool} failed on the legal set {params}:\n{output}"
+    assert not [name for name in RULE_MODULES if name in output], f"{tool} names a rule on {params}:\n{output}"
