@@ -38,8 +38,6 @@ One file per unit in ``tests/fir/unit/``:
 =============================  ==================================================
 file                           unit
 =============================  ==================================================
-``test_fir_reset_sync.py``     two-flop reset synchroniser
-``test_fir_skid_buf.py``       two-entry stream buffer
 ``test_fir_axil_regs.py``      AXI4-Lite register file, error responses, lock
 ``test_fir_commit_check.py``   sum of abs(b) walk, accept/reject, swap
 ``test_fir_coeff_bank.py``     active bank, swap copy, per-pass tap read
@@ -48,6 +46,10 @@ file                           unit
 ``test_fir_lane.py``           one MAC lane
 ``test_fir_final_add.py``      adder tree, round and saturate
 =============================  ==================================================
+
+The reset synchroniser, the two-entry stream buffer and the AXI4-Lite channel logic are the
+shared cells ``dsp_reset_sync``, ``dsp_skid_buf`` and ``dsp_axil_slave``; their unit tests are in
+``tests/common/``.
 
 Top-level tests
 ===============
