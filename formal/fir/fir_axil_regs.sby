@@ -1,24 +1,30 @@
 # Unbounded proof of fir_axil_regs (fir_axil_regs_formal.sv), the register map on the common
-# AXI4-Lite slave, with few taps: N = 4 (a power of two) and N = 3 (tap indices 3..255 of the
-# COEFF page unmapped), default widths.
+# AXI4-Lite slave, default widths: N = 4 (a power of two) and N = 3 (tap indices 3..255 of the
+# COEFF page unmapped) by PDR, and the delivered default N = 32 by PDR and by k-induction, which
+# the harness's induction lemmas make inductive in one step. The cover tasks reach every cover
+# point at N = 4 and at N = 32.
 [tasks]
-n4_pdr
-n3_pdr
-n4_cover
+n4_pdr: pdr n4
+n3_pdr: pdr n3
+n32_pdr: pdr n32
+n32_kind: kind n32
+n4_cover: cover n4
+n32_cover: cover n32
 
 [options]
-n4_cover: mode cover
-n4_cover: depth 12
-~n4_cover: mode prove
+cover: mode cover
+cover: depth 12
+~cover: mode prove
+kind: depth 1
 
 [engines]
-~n4_cover: abc pdr
-n4_cover: smtbmc yices
+pdr: abc pdr
+~pdr: smtbmc yices
 
 [script]
-n4_pdr: read_slang -I . -G N=4 dsp_axil_slave.v fir_axil_regs.v fir_axil_regs_formal.sv --top fir_axil_regs_formal
-n4_cover: read_slang -I . -G N=4 dsp_axil_slave.v fir_axil_regs.v fir_axil_regs_formal.sv --top fir_axil_regs_formal
-n3_pdr: read_slang -I . -G N=3 dsp_axil_slave.v fir_axil_regs.v fir_axil_regs_formal.sv --top fir_axil_regs_formal
+n4: read_slang -I . -G N=4 dsp_axil_slave.v fir_axil_regs.v fir_axil_regs_formal.sv --top fir_axil_regs_formal
+n3: read_slang -I . -G N=3 dsp_axil_slave.v fir_axil_regs.v fir_axil_regs_formal.sv --top fir_axil_regs_formal
+n32: read_slang -I . -G N=32 -G BIN=8 -G BCOEFF=12 -G BACC=24 -G BOUT=12 -G L=4 dsp_axil_slave.v fir_axil_regs.v fir_axil_regs_formal.sv --top fir_axil_regs_formal
 prep -top fir_axil_regs_formal
 
 [files]

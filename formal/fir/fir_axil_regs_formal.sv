@@ -3,7 +3,9 @@
 // and read, a reference model of the shadow registers built from the write strobes, the read
 // data, the shadow lock and the commit start pulse. The AXI master is free (no protocol rule
 // is assumed); the commit check is free except that, as that unit guarantees, busy rises only
-// on the cycle after a commit start. Each assertion mirrors one in fir_axil_regs_chk.
+// on the cycle after a commit start. Induction lemmas tie the shadow lock and the slave's
+// holding, strobe and response registers to one another, so that the proof closes at the
+// default N = 32 as well. Each assertion, lemmas included, mirrors one in fir_axil_regs_chk.
 module fir_axil_regs_formal #(
     parameter N      = 4,   // taps
     parameter BIN    = 8,   // input sample width, signed
@@ -99,6 +101,14 @@ module fir_axil_regs_formal #(
   wire [WORD_W-1:0] rd_word = dut.slv_rd_word;
   wire [      31:0] rd_data = dut.regs_rd_data;
   wire              rd_err = dut.regs_rd_err;
+
+  // The lock and the slave's channel state (holding registers, strobes, responses and
+  // readies), for the induction lemmas.
+  wire              locked = dut.regs_locked;
+  wire              wr_ok = dut.regs_wr_ok;
+  wire              aw_full = dut.u_slave.slv_aw_full;
+  wire              w_full = dut.u_slave.slv_w_full;
+  wire              ar_full = dut.u_slave.slv_ar_full;
 
   // Reset is asserted in the first cycle; afterwards it is free.
   reg               f_first = 1'b1;
@@ -269,8 +279,32 @@ module fir_axil_regs_formal #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Induction lemmas (state invariants). The lock is BUSY and admits no write; a commit start
+  // stands with its own OKAY response; with one write and one read in flight (the unit's
+  // OUTSTANDING = 1) a write held, strobed or answered excludes the others, a read is strobed
+  // on the edge it is accepted (never held), and a ready is high only with nothing in flight.
+  // ---------------------------------------------------------------------------
+  always @(*) begin
+    if (f_live) begin
+      f_lock_state : assert (locked == busy);
+      f_lock_no_write : assert (!(locked && wr_ok));
+      f_start_response :
+      assert (!regs_commit_start || (s_axil_bvalid && s_axil_bresp == FIR_RESP_OKAY && !wr_en));
+      f_wr_strobe_free : assert (!wr_en || (!s_axil_bvalid && !aw_full && !w_full));
+      f_b_free : assert (!s_axil_bvalid || (!aw_full && !w_full));
+      f_hold_one : assert (!(aw_full && w_full));
+      f_awready_free : assert (!s_axil_awready || (!aw_full && !wr_en && !s_axil_bvalid));
+      f_wready_free : assert (!s_axil_wready || (!w_full && !wr_en && !s_axil_bvalid));
+      f_rd_strobe_free : assert (!rd_en || !s_axil_rvalid);
+      f_ar_not_held : assert (!ar_full);
+      f_arready_free : assert (!s_axil_arready || (!rd_en && !s_axil_rvalid));
+    end
+  end
+
   // Reachability of the proved behaviour (cover task): a commit start, a locked write answered
-  // SLVERR on the bus, a coefficient written, a QOUT range error and STATUS read while busy.
+  // SLVERR on the bus, a coefficient written, a QOUT range error, STATUS read while busy, and
+  // the write holding registers in use (AW held for W, W held for AW).
   always @(*) begin
     if (f_live) begin
       c_commit : cover (regs_commit_start);
@@ -279,6 +313,8 @@ module fir_axil_regs_formal #(
       c_write_coeff : cover (wr_applies && is_coeff);
       c_qout_range_err : cover (wr_en && is_qout && static_err);
       c_status_busy : cover (rd_en && rd_is_status && busy);
+      c_aw_held : cover (aw_full);
+      c_w_held : cover (w_full);
     end
   end
 

@@ -1,7 +1,8 @@
 // Checker of fir_axil_regs, the FIR register map on the dsp_axil_slave register port (whose
 // channel rules dsp_axil_slave_chk checks): a reference model of the shadow registers built from
 // the write strobes, the error answer of every write and read, the read data, the shadow lock
-// and the commit start pulse.
+// and the commit start pulse; and the state invariants that make the formal proof inductive
+// (the lock, the commit start's response, the slave's holding, strobe and response registers).
 `default_nettype none  // a misspelt bind connection must not become an implicit net
 module fir_axil_regs_chk #(
     parameter int N      = 32,
@@ -13,7 +14,11 @@ module fir_axil_regs_chk #(
 ) (
     clk,
     rst_n,
+    s_axil_awready,
+    s_axil_wready,
     s_axil_bvalid,
+    s_axil_bresp,
+    s_axil_arready,
     s_axil_rvalid,
     cc_busy,
     cc_rejected,
@@ -28,7 +33,12 @@ module fir_axil_regs_chk #(
     slv_rd_en,
     slv_rd_word,
     regs_rd_data,
-    regs_rd_err
+    regs_rd_err,
+    regs_locked,
+    regs_wr_ok,
+    slv_aw_full,
+    slv_w_full,
+    slv_ar_full
 );
 
   `include "fir_params.vh"
@@ -39,7 +49,11 @@ module fir_axil_regs_chk #(
 
   input logic clk;
   input logic rst_n;
+  input logic s_axil_awready;
+  input logic s_axil_wready;
   input logic s_axil_bvalid;
+  input logic [1:0] s_axil_bresp;
+  input logic s_axil_arready;
   input logic s_axil_rvalid;
   input logic cc_busy;
   input logic cc_rejected;
@@ -55,6 +69,11 @@ module fir_axil_regs_chk #(
   input logic [WORD_W-1:0] slv_rd_word;
   input logic [FIR_AXIL_DW-1:0] regs_rd_data;
   input logic regs_rd_err;
+  input logic regs_locked;
+  input logic regs_wr_ok;
+  input logic slv_aw_full;
+  input logic slv_w_full;
+  input logic slv_ar_full;
 
   // Properties are off while the unit is in reset (a plain net, so that lint does not take
   // the disable condition for a synchronous use of the asynchronous reset).
@@ -230,6 +249,58 @@ module fir_axil_regs_chk #(
   else $error("fir_axil_regs: read data differ from the register (STATUS, QOUT, COEFF, or not 0)");
 
   // ---------------------------------------------------------------------------
+  // State invariants, the induction lemmas of the formal proof. The lock is BUSY and admits no
+  // write; a commit start stands with its own OKAY response; with one write and one read in
+  // flight (the unit's OUTSTANDING = 1) a write held, strobed or answered excludes the others,
+  // a read is strobed on the edge it is accepted (never held), and a ready is high only with
+  // nothing in flight.
+  // ---------------------------------------------------------------------------
+  a_lock_state :
+  assert property (regs_locked == busy)
+  else $error("fir_axil_regs: shadow lock differs from cc_busy || commit start");
+
+  a_lock_no_write :
+  assert property (!(regs_locked && regs_wr_ok))
+  else $error("fir_axil_regs: a write accepted while the shadow is locked");
+
+  a_start_response :
+  assert property (regs_commit_start |-> s_axil_bvalid && s_axil_bresp == FIR_RESP_OKAY &&
+                   !slv_wr_en)
+  else $error("fir_axil_regs: commit start without its OKAY write response");
+
+  a_wr_strobe_free :
+  assert property (slv_wr_en |-> !s_axil_bvalid && !slv_aw_full && !slv_w_full)
+  else $error("fir_axil_regs: write strobe with a response pending or a write held");
+
+  a_b_free :
+  assert property (s_axil_bvalid |-> !slv_aw_full && !slv_w_full)
+  else $error("fir_axil_regs: write held while a write response is pending");
+
+  a_hold_one :
+  assert property (!(slv_aw_full && slv_w_full))
+  else $error("fir_axil_regs: AW and W both held without a strobe");
+
+  a_awready_free :
+  assert property (s_axil_awready |-> !slv_aw_full && !slv_wr_en && !s_axil_bvalid)
+  else $error("fir_axil_regs: AWREADY with a write in flight");
+
+  a_wready_free :
+  assert property (s_axil_wready |-> !slv_w_full && !slv_wr_en && !s_axil_bvalid)
+  else $error("fir_axil_regs: WREADY with a write in flight");
+
+  a_rd_strobe_free :
+  assert property (slv_rd_en |-> !s_axil_rvalid)
+  else $error("fir_axil_regs: read strobe with a read response pending");
+
+  a_ar_not_held :
+  assert property (!slv_ar_full)
+  else $error("fir_axil_regs: read address held with one read in flight");
+
+  a_arready_free :
+  assert property (s_axil_arready |-> !slv_rd_en && !s_axil_rvalid)
+  else $error("fir_axil_regs: ARREADY with a read in flight");
+
+  // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
   c_write_coeff :
@@ -250,6 +321,12 @@ module fir_axil_regs_chk #(
   c_status_busy :
   cover property (slv_rd_en && rd_is_status && busy);
 
+  c_aw_held :
+  cover property (slv_aw_full);
+
+  c_w_held :
+  cover property (slv_w_full);
+
 endmodule
 
 bind fir_axil_regs fir_axil_regs_chk #(
@@ -262,7 +339,11 @@ bind fir_axil_regs fir_axil_regs_chk #(
 ) u_fir_axil_regs_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .s_axil_awready   (s_axil_awready),
+    .s_axil_wready    (s_axil_wready),
     .s_axil_bvalid    (s_axil_bvalid),
+    .s_axil_bresp     (s_axil_bresp),
+    .s_axil_arready   (s_axil_arready),
     .s_axil_rvalid    (s_axil_rvalid),
     .cc_busy          (cc_busy),
     .cc_rejected      (cc_rejected),
@@ -277,7 +358,12 @@ bind fir_axil_regs fir_axil_regs_chk #(
     .slv_rd_en        (slv_rd_en),
     .slv_rd_word      (slv_rd_word),
     .regs_rd_data     (regs_rd_data),
-    .regs_rd_err      (regs_rd_err)
+    .regs_rd_err      (regs_rd_err),
+    .regs_locked      (regs_locked),
+    .regs_wr_ok       (regs_wr_ok),
+    .slv_aw_full      (u_slave.slv_aw_full),
+    .slv_w_full       (u_slave.slv_w_full),
+    .slv_ar_full      (u_slave.slv_ar_full)
 );
 
 `default_nettype wire

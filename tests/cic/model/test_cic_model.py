@@ -9,11 +9,16 @@ register map against values computed by hand from the specification.
 
 import math
 import random
+import sys
 import zlib
+from pathlib import Path
 
 import numpy as np
 import pytest
 from scipy import signal
+
+# The model modules sit beside this file (pytest runs in importlib mode).
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import sigma_delta
 from cic_model import (

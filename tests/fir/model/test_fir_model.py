@@ -1,8 +1,13 @@
 """Tests of the bit-true FIR model against hand-computed values from doc/fir/spec.rst."""
 
 import random
+import sys
+from pathlib import Path
 
 import pytest
+
+# The model modules sit beside this file (pytest runs in importlib mode).
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from fir_model import (
     FirFilter,

@@ -1,7 +1,13 @@
 """SQNR of the bit-true model against the reference document's expression, three tap sets."""
 
+import sys
+from pathlib import Path
+
 import numpy as np
 import pytest
+
+# The model modules sit beside this file (pytest runs in importlib mode).
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import fir_sqnr
 from fir_model import FirFilter, FirParams, commit_accepts, tap_abs_sum
