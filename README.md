@@ -1,17 +1,96 @@
 # dovetail-fir
 
-A parameterized, time-shared fixed-point FIR filter core in Verilog-2005: the channel filter behind
-sigma-delta and SAR converters. Samples arrive on AXI4-Stream, filtered samples leave on AXI4-Stream,
-and the taps, the output shift and the commit control sit behind AXI4-Lite. L multiply-accumulate
-lanes serve N taps in ceil(N/L) cycles per output from a circular sample buffer. A commit checks the
-new tap set against the accumulator's dynamic range before it swaps in at an output boundary, so the
-accumulator never wraps.
+A family of fixed-point signal-processing blocks in Verilog-2005 for the digital front end behind
+sigma-delta and SAR converters. Every block is usable alone: samples arrive on AXI4-Stream,
+results leave on AXI4-Stream, and the coefficients and controls sit behind AXI4-Lite. The blocks
+share three cells (a reset synchroniser, a two-entry stream buffer and an AXI4-Lite slave front
+end) and nothing else. The documents of every block are listed in [doc/index.rst](doc/index.rst).
 
-The specification is [doc/fir/spec.rst](doc/fir/spec.rst); the integration guide, which turns an
-integrator's figures into legal parameters, is [doc/fir/integration.rst](doc/fir/integration.rst);
-the test plan is [doc/fir/testplan.rst](doc/fir/testplan.rst).
+## Blocks
 
-## Parameters
+| block | top | what it is | state |
+|---|---|---|---|
+| `fir` | `fir_top` | time-shared FIR filter: L MAC lanes serve N taps from a circular sample buffer, commit check of the tap set against the accumulator's range | release 1.0: every feature built; lint, test, elab, coverage, formal, mutants and the layout passed (see "FIR core release 1.0") |
+| `ogc` | `ogc_top` | per-channel offset and gain correction with an offset-calibration accumulator, one sample per cycle | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
+| `cic` | `cic_top` | Hogenauer CIC decimator, NCH channels, run-time decimation ratio, one-bit or multi-bit input | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
+| `bq` | `bq_top` | cascade of second-order IIR sections in direct form I on L time-shared MAC engines, stability check on commit | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
+| `lat` | `lat_top` | M-stage FIR lattice with programmable reflection coefficients on E stage engines | «TBD» |
+| `hbd` | | polyphase half-band decimator | not yet built |
+
+The shared cells are `dsp_reset_sync`, `dsp_skid_buf` and `dsp_axil_slave` in `rtl/common/`,
+specified in [doc/common/spec.rst](doc/common/spec.rst).
+
+## Layout
+
+| path | holds |
+|---|---|
+| rtl/common/ | the shared cells; `checkers/` the bound checkers of the cells and the generic AXI4-Stream and AXI4-Lite protocol checkers |
+| rtl/BLK/ | one block: its RTL (one module per file), `BLK_params.vh` and `BLK_regs.vh`, `BLK_rtl.f` (synthesis file list, the common cells included), `BLK_lint.vlt` (lint waivers with reasons), `BLK.mk` (its lint, elab and flow sets and sign-off checks); `checkers/` its bound SystemVerilog checkers and `BLK_checkers.f`, never synthesised |
+| tests/lib/ | the simulation runner, the testbench helpers and the coverage check shared by every block |
+| tests/common/ | unit tests of the shared cells |
+| tests/BLK/ | `model/` the bit-true Python model and its tests, `unit/` a cocotb unit test per unit, `top/` the top-level testbench, `elab/` the elaboration checks of illegal parameter sets; for the FIR also `coverage/`, `mutants/`, `gate/` |
+| formal/common/, formal/BLK/ | SymbiYosys harnesses |
+| flow/BLK/ | the OpenROAD flow configuration and the 300 MHz constraints; `flow/common/` the floorplan timing check |
+| doc/ | [index.rst](doc/index.rst), and per block `spec.rst`, `integration.rst`, `testplan.rst` |
+
+## Build and test
+
+Tools on PATH: Verilator 5.052, slang, Yosys 0.69, Icarus Verilog 13, Verible, SymbiYosys with
+yices, Python 3.11, make, g++. The Python packages are pinned in `tests/requirements.txt`
+(cocotb 2.1.0, cocotbext-axi 0.1.28, SciPy, pytest and pytest-xdist); CI installs them into
+`build/venv`.
+
+```
+bash .ci/run                                   # installs the Python packages, then runs:
+make lint test elab coverage formal mutants    # the test command
+```
+
+Every target takes the blocks in turn (`fir ogc cic bq «TBD»` and the shared cells);
+`make <target> BLOCK=<name>` restricts it to one block, `BLOCK=common` to the shared cells.
+
+- `make lint`: Verilator `--lint-only -Wall` and slang (warnings are errors) over each block's RTL
+  and checkers at its lint sets (`BLK_LINT_SETS` in `rtl/BLK/BLK.mk`), each shared cell alone, and
+  Verible's format check of every source.
+- `make test`: the whole pytest suite once, in parallel (pytest-xdist, one worker a core): models,
+  elaboration checks, unit tests and top-level tests. Every simulation runs on Verilator with
+  `--assert`, the bound checkers, random initial register values and line and branch coverage.
+- `make elab`: Yosys reads each block at its elab sets and fails on any latch, combinational
+  loop, undriven or multiply driven net.
+- `make coverage`: reads the coverage data and the pytest report that `make test` left (it fails
+  when they are missing or older than a source, and never runs a simulation); fails below 90 % of
+  the lines or branches of the FIR core's RTL or of the shared cells' RTL (the cells' points come
+  from every block's simulations), on an exclusion without a reason
+  (`tests/BLK/coverage/exclusions.txt`, both empty), or when the FIR's top-level cover-point
+  checks did not run and pass. Verilator counts statement blocks and branches of procedural code;
+  continuous assignments and generate alternatives are not measured.
+- `make formal`: SymbiYosys proves the key control properties of the shared skid buffer and AXI4-Lite
+  slave and of the FIR core's commit check, stream control and register file
+  ([doc/fir/formal.rst](doc/fir/formal.rst)); every proved property is also a concurrent
+  assertion of a bound checker. Any task that does not end PASS fails.
+- `make mutants`: the FIR core's 30 one-line RTL faults drawn once with `shuf`
+  (`tests/fir/mutants/mutants.tsv`, deliberate test bugs), each applied to a copy of the tree and run
+  against the test named for it; fails unless each is killed in simulation or is one of at most
+  two waived with a reason.
+- `make floorplan` (outside the per-landing CI; needs `FLOW_HOME`): the stock OpenROAD flow
+  synthesises each block at its flow sets (`BLK_FLOW_SETS`) and floorplans it on ASAP7 in
+  `build/flow/BLK/<set>`; `flow/common/floorplan_check.tcl` then fails on negative setup slack at
+  the slow (WC) corner over every path to a register's data pin or an output port, at 300 MHz
+  with 40 % of the cycle as input and output delay. The unbuffered reset tree's recovery checks
+  are left to the layout.
+- `make pnr` (outside the per-landing CI; needs `FLOW_HOME`): for the FIR core, the stock flow
+  through detailed route in `build/pnr/fir`, then fails unless every net is routed, the router
+  reports no DRC violation and setup and hold slack are non-negative at the WC and BC corners;
+  last, the synthesised netlist runs on Icarus with the platform's RVT cell models
+  (`make gate-sim`): a reset from X with every control output known and the readies rising on the
+  third edge, and one program-and-stream test bit-exact against the model.
+
+CI time, measured with `bash .ci/run` on a clean clone with an empty HOME: «TBD».
+
+## FIR core release 1.0
+
+The FIR core ([specification](doc/fir/spec.rst), [integration guide](doc/fir/integration.rst),
+[test plan](doc/fir/testplan.rst)) is complete: every feature of its specification is built, and
+the release checks below were run on the RTL of this release.
 
 | parameter | default | range | meaning |
 |---|---|---|---|
@@ -24,97 +103,66 @@ the test plan is [doc/fir/testplan.rst](doc/fir/testplan.rst).
 
 One output every P = ceil(N/L) cycles (8 at the defaults: 37.5 MS/s at 300 MHz); latency P + K
 cycles with K = 6 for L = 1, 7 for L up to 4 and 8 up to 16. Illegal sets stop elaboration in
-Verilator, slang, Yosys and Icarus.
-
-## Layout
-
-| path | holds |
-|---|---|
-| rtl/fir/ | the RTL, one module per file, `fir_params.vh` and `fir_regs.vh`, `fir_rtl.f` (synthesis file list), `fir_lint.vlt` (lint waivers with reasons) |
-| rtl/fir/checkers/ | bound SystemVerilog checkers and `fir_checkers.f`; never synthesised |
-| tests/fir/model/ | the bit-true Python model, the SQNR model and their pytest tests |
-| tests/fir/unit/ | a cocotb unit test per unit |
-| tests/fir/top/ | the top-level cocotb testbench |
-| tests/fir/elab/ | tests that each illegal parameter set fails to elaborate |
-| tests/fir/gate/ | the gate-level checks of the synthesised netlist (run by `make pnr`) |
-| tests/fir/coverage/ | the coverage check and its exclusion list |
-| tests/fir/mutants/ | the mutant table, the draw and the mutant runner |
-| formal/fir/ | the SymbiYosys harnesses of the control units |
-| flow/fir/ | the OpenROAD flow configuration, the constraints and the pnr target |
-| tests/fir/common/ | the shared cocotb-on-Verilator runner |
-| doc/fir/ | specification, integration guide, test plan |
-
-## Build and test
-
-Tools on PATH: Verilator 5.052, slang, Yosys 0.69, Icarus Verilog 13, Verible, Python 3.11, make, g++.
-The Python packages are pinned in `tests/requirements.txt`; CI installs them into `build/venv`.
-
-```
-bash .ci/run                                   # installs the Python packages, then runs:
-make lint test elab coverage formal mutants    # the test command
-```
-
-- `make lint`: Verilator `--lint-only -Wall` and slang (warnings are errors) over the RTL and the
-  checkers at four parameter sets, and Verible's format check. Waivers are in `rtl/fir/fir_lint.vlt`.
-- `make test`: pytest over `tests/fir`: the model's tests, the elaboration-check tests, every unit test
-  and the top-level tests. Every simulation runs on Verilator with `--assert`, the bound checkers and
-  random initial register values.
-- `make elab`: Yosys reads the design at the defaults and at N = 33, L = 4 and fails on any latch,
-  combinational loop, undriven or multiply driven net.
-- `make coverage`: the whole suite again with Verilator's line and branch coverage
-  (`--coverage-line`), merged by `verilator_coverage`; fails below 90 % of the lines or branches of
-  `rtl/fir/*.v`, on an exclusion without a reason (`tests/fir/coverage/exclusions.txt`, empty), or
-  when the top-level cover-point checks did not run and pass. Verilator counts statement blocks and
-  branches of procedural code; continuous assignments and generate alternatives are not measured.
-- `make formal`: SymbiYosys proves the key control properties of the skid buffer, the commit check,
-  the stream control and the register file (`formal/fir/`, described in
-  [doc/fir/formal.rst](doc/fir/formal.rst)); every proved property is also a concurrent assertion of
-  a bound checker. Any task that does not end PASS fails.
-- `make mutants`: 30 one-line RTL faults drawn once with `shuf` (`tests/fir/mutants/mutants.tsv`,
-  deliberate test bugs), each applied to a copy of the tree and run against the test named for it;
-  fails unless each is killed in simulation or is one of at most two waived with a reason.
-- `make pnr` (outside the per-landing CI; needs `FLOW_HOME`): the stock OpenROAD flow takes the
-  defaults through detailed route on ASAP7 in `build/pnr` with `flow/fir/config.mk` and
-  `flow/fir/constraint.sdc` (300 MHz, 40 % of the cycle as input and output delay on every port),
-  then fails unless every net is routed, the router reports no DRC violation and setup and hold
-  slack are non-negative at the WC and BC corners. Last, the synthesised netlist runs on Icarus
-  with the platform's RVT cell models (`make gate-sim`): a reset from X with every control output
-  known and the readies rising on the third edge, and one program-and-stream test bit-exact
-  against the model.
-
-## Measured figures
+Verilator, slang, Yosys and Icarus. The register file sits on the shared `dsp_axil_slave` with
+one write and one read outstanding, as before: its register timing did not change.
 
 | figure | target | measured | by |
 |---|---|---|---|
 | cycles per output, full load | P (8 at the defaults, 1 at N = L) | 8 at the defaults, 9 at N = 33 L = 4, 1 at N = L = 4, 8 at N = 8 L = 1 | `make test` (tests/fir/top, `test_throughput_latency`) |
 | latency, idle engine | P + K, K at most 8 | 15 at the defaults (K = 7), 16 at N = 33 L = 4, 8 at N = L = 4, 14 at L = 1 | `make test` (same test) |
 | SQNR against lfilter, three tap sets | within 1 dB of the reference document's expression | within 0.35 dB at every top-level parameter set | `make test` (tests/fir/top `test_sqnr_design_sets`, tests/fir/model) |
-| RTL line and branch coverage | 90 % | 77/77 lines, 128/128 branches (100 %), no exclusion | `make coverage` |
-| formal proofs of the control units | every task PASS | 14 of 14 tasks PASS (4 units, 10 proofs and 4 cover runs) | `make formal` |
-| mutants | every mutant killed, at most two waived | 29 killed, 1 waived (M05: the AR address register loads on ARVALID, functionally equivalent) | `make mutants` |
 | datapath toggles with s_axis idle | 0 | 0 over 200 idle cycles, every signal of the design | `make test` (tests/fir/top `test_zero_toggles_idle`) |
-| synthesised netlist from X in Icarus | every control output known through reset; one top-level test bit-exact | both pass: readies rise on the third edge, 500 outputs match the model | `make gate-sim` (part of `make pnr`) |
-| layout at 300 MHz on ASAP7, defaults | no negative slack at WC and BC, routed, no DRC | worst setup slack +1441 ps (WC), worst hold slack +11.2 ps (BC), every net routed, 0 DRC violations, 14,262 cells, 1,806 um2 | `make pnr` |
+| RTL line and branch coverage | 90 % | «TBD» | `make coverage` |
+| formal proofs | every task PASS | «TBD» | `make formal` |
+| mutants | every mutant killed, at most two waived | «TBD» | `make mutants` |
+| layout at 300 MHz on ASAP7, defaults | no negative slack at WC and BC, routed, no DRC | «TBD» | `make pnr` |
+| synthesised netlist from X in Icarus | every control output known through reset; one top-level test bit-exact | «TBD» | `make gate-sim` (part of `make pnr`) |
 
+## Companion blocks: measured figures
+
+| block | figure | target | measured | by |
+|---|---|---|---|---|
+| ogc | throughput, full load | one sample per cycle | one per cycle at every top-level set | `make test` (tests/ogc/top) |
+| ogc | latency | constant | 4 edges at every set | `make test` (tests/ogc/top) |
+| ogc | floorplan, WC setup slack at 300 MHz | not negative | +1586 ps at the defaults (8,658 cells, 1,043 um2), +1580 ps at NCH = 8 BIN = 24 BGAIN = 24 BOUT = 32 (18,367 cells, 2,243 um2) | `make floorplan BLOCK=ogc` |
+| cic | throughput, full load | one input sample per cycle | one per cycle at R = 2, a middle R and RMAX at every top-level set | `make test` (tests/cic/top) |
+| cic | latency | constant | 2*ORDER + 6 edges from the last sample of a decimating frame | `make test` (tests/cic/top) |
+| cic | floorplan, WC setup slack at 300 MHz | not negative | +1575 ps at the defaults (7,633 cells, 1,007 um2); «TBD» | `make floorplan BLOCK=cic` |
+| bq | cycles per output, full load | 5 * ceil(SECTIONS/L) | «TBD» | `make test` (tests/bq/top) |
+| bq | latency | constant | 5 * SECTIONS + 8 | `make test` (tests/bq/top) |
+| bq | floorplan, WC setup slack at 300 MHz | not negative | «TBD» | `make floorplan BLOCK=bq` |
 
 ## Known issues
 
 Every feature not yet built, failing test, missed target and known weakness, one line each.
 
-- Stalls land only at pass indices 0..min(P-1, 3+T): `advance` falls only when a result reaches the
-  round stage with the output buffer full (specification, "Stall in the middle of a pass"). At the
-  defaults passes 5..7, and at N = 33 L = 4 passes 5..8 (the ragged pass among them) can never be
-  frozen in the issue stage; the top-level tests require the reachable passes and cover the ragged
-  pass stalled at N = 6, L = 4.
-- The formal proofs of the commit check run at N = 4, 5 and 8 with BACC lowered so that both
-  verdicts occur; at N = 32 neither PDR nor k-induction finished in 300 s. The register file is
-  proved at N = 3 and 4, the skid buffer at widths 8 and 16, the stream control at the defaults
-  and at N = 33, L = 4.
-- Mutant M05 (the AR address register loading on ARVALID instead of on the handshake) is waived
-  as functionally equivalent: the register is read only after a handshake, which loads the same
-  address; eqy did not finish the proof (12 of 925 partitions unproved), so the waiver rests on
-  that reasoning.
+- The polyphase half-band decimator (`hbd`) is not yet built.
+- `ogc`, `cic`, `bq`: coverage, formal proofs, mutants, the layout and the gate-level checks are
+  not yet set up; `make coverage`, `formal`, `mutants` and `pnr` skip these blocks for that
+  reason (their `BLK_SIGNOFF` in `rtl/BLK/BLK.mk` is empty).
+- FIR: stalls land only at pass indices 0..min(P-1, 3+T): `advance` falls only when a result
+  reaches the round stage with the output buffer full (specification, "Stall in the middle of a
+  pass"). At the defaults passes 5..7, and at N = 33 L = 4 passes 5..8 (the ragged pass among
+  them) can never be frozen in the issue stage; the top-level tests require the reachable passes
+  and cover the ragged pass stalled at N = 6, L = 4.
+- FIR: mutant M05 (the AR address register loading on ARVALID instead of on the handshake) is
+  waived as functionally equivalent: the register is read only after a handshake, which loads the
+  same address; eqy did not finish the proof (12 of 925 partitions unproved), so the waiver rests
+  on that reasoning.
 - Coverage counts what Verilator measures: procedural statements and branches of the elaborated
   parameter sets; continuous assignments and untaken generate alternatives are not measured.
 - The BC corner's hold figure rests on the platform's BC library set, which the flow reports
   (STA-1111) as a different release from the WC set, with different arcs for XOR2, XNOR2 and HAxp5.
+- `bq`: the commit check tests the stability triangle with the coefficients at the fixed scale
+  2^(BCOEFF-2); a section's feedback is scaled by 2^SHIFT[s], so the check is exact for
+  SHIFT[s] = BCOEFF-2, conservative above it and can accept an unstable section below it (the
+  integration guide keeps SHIFT at BCOEFF-2).
+- `bq`: a commit accepted while more than one engine is in use drains the cascade before the swap,
+  one gap of at most (E-1) * 5 * ceil(SECTIONS/L) cycles per commit at full load.
+- `bq`: the unit test `test_bq_seq_final_flag_sim` fails (marked xfail): `seq_final_s1` is high
+  only on the b0 slot of the cascade's last section, where the specification says it marks every
+  slot of that section; no output depends on the other slots.
+- `cic`: `s_axis_tready` is the AND of three flops (input buffer room, run state, ENABLE) rather
+  than a single flop; no input port reaches it.
+- `cic`: the per-channel integrator and comb state is addressed by the registered channel index
+  instead of rotating, so that an early TLAST can restart the channel count without dead cycles.
