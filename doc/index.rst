@@ -1,6 +1,6 @@
-=====================================
+======================================
 dovetail-fir: documents of every block
-=====================================
+======================================
 
 The repository holds a family of blocks for the digital front end behind sigma-delta and SAR
 converters. Each block is usable alone and has a specification (what it does, cycle by cycle),
@@ -10,13 +10,24 @@ plan (what its tests check). The shared cells have one specification for all thr
 ==========================================  ==========================================================
 block                                       documents
 ==========================================  ==========================================================
-shared cells (``dsp_reset_sync``,           `specification <common/spec.rst>`_
+shared cells (``dsp_reset_sync``,           `specification <common/spec.rst>`__
 ``dsp_skid_buf``, ``dsp_axil_slave``)
-FIR filter core (``fir``)                   `specification <fir/spec.rst>`_,
-                                            `integration guide <fir/integration.rst>`_,
-                                            `test plan <fir/testplan.rst>`_,
-                                            `formal proofs <fir/formal.rst>`_
-offset and gain correction (``ogc``)        `specification <ogc/spec.rst>`_,
-                                            `integration guide <ogc/integration.rst>`_,
-                                            `test plan <ogc/testplan.rst>`_
+FIR filter core (``fir``)                   `specification <fir/spec.rst>`__,
+                                            `integration guide <fir/integration.rst>`__,
+                                            `test plan <fir/testplan.rst>`__,
+                                            `formal proofs <fir/formal.rst>`__
+offset and gain correction (``ogc``)        `specification <ogc/spec.rst>`__,
+                                            `integration guide <ogc/integration.rst>`__,
+                                            `test plan <ogc/testplan.rst>`__
+CIC decimator (``cic``)                     `specification <cic/spec.rst>`__,
+                                            `integration guide <cic/integration.rst>`__,
+                                            `test plan <cic/testplan.rst>`__
+biquad IIR cascade (``bq``)                 `specification <bq/spec.rst>`__,
+                                            `integration guide <bq/integration.rst>`__,
+                                            `test plan <bq/testplan.rst>`__
+lattice FIR (``lat``)                       `specification <lat/spec.rst>`__,
+                                            `integration guide <lat/integration.rst>`__,
+                                            `test plan <lat/testplan.rst>`__
 ==========================================  ==========================================================
+
+The polyphase half-band decimator (``hbd``) is not yet built.

@@ -22,46 +22,46 @@ Model tests
 ``tests/cic/model/test_cic_model.py`` checks the model against references
 that do not share its structure:
 
-=========================================  ===================================================
-test                                       checks
-=========================================  ===================================================
-test_derived_values, test_breg_table,      BREG, field widths, reset values, latency and drain
-test_growth_bits, test_latency_and_drain   against the specification's tables and hand values;
-                                           GROWTH exact, also where RMAX*D is no power of two
-test_breg_holds_the_largest_output         the full-scale DC output at R = RMAX fits BREG and
-                                           needs its top bit
-test_illegal_reasons, test_legal_corners   the elaboration rules
-test_input_mapping                         BIN = 1 mapping, pad bits ignored
-test_round_half_up_and_saturate,           rounding ties both signs, SHIFT 0 and BREG-1,
-test_round_cannot_wrap_at_the_top,         clamps, SAT flag; 2,000 random words against a
-test_round_against_float                   float floor(v/2^s + 1/2)
-test_kernel_closed_form_equals_convolution the closed-form boxcar^ORDER kernel equals ORDER
-                                           numpy convolutions
-test_model_equals_exact_reference          the comb output v (before rounding) of every
-                                           channel equals the convolution of that channel's
-                                           input with ORDER boxcars of length R*D, sampled at
-                                           R-1, 2R-1, ... (numpy object integers): the five
-                                           top-level sets at R = 2, a middle R and RMAX (three
-                                           outputs at R = 4096)
-test_full_scale_dc_wraps_and_stays_exact   most negative and most positive DC at R = RMAX:
-                                           the integrators wrap (all of them in the d2 set),
-                                           the output stays exact and settles at
-                                           level x (RD)^ORDER
-test_state_cleared_at_enable               a second enabled run starts from zero state
-test_early_tlast_..., test_missing_tlast_  the frame rules by hand: counter restart, the
-..., test_no_frame_err_on_good_frames,     decimation count of short frames, output frames of
-test_frame_errors_against_direct_          all NCH channels; random frame lengths against an
-difference_form                            independent running-sum difference form
-test_impulse_response_is_sinc              impulses at every decimation phase rebuild the
-                                           kernel exactly; its DTFT equals the sinc^ORDER
-                                           formula within 1e-9, nulls at k/(RD)
-test_sine_response_is_sinc                 BIN = 16 sines from DC to past the decimated band:
-                                           fitted amplitude within sqrt(2)/A of abs(H(f))
-test_sigma_delta_stream,                   the modulator stream is +1/-1, repeatable per
-test_sigma_delta_dc_mean                   seed, tracks DC, and decimates to the sine (SQNR)
-test_register_reset_values,                the register model's reset values and rules
+===========================================  ===================================================
+test                                         checks
+===========================================  ===================================================
+test_derived_values, test_breg_table,        BREG, field widths, reset values, latency and drain
+test_growth_bits, test_latency_and_drain     against the specification's tables and hand values;
+                                             GROWTH exact, also where RMAX*D is no power of two
+test_breg_holds_the_largest_output           the full-scale DC output at R = RMAX fits BREG and
+                                             needs its top bit
+test_illegal_reasons, test_legal_corners     the elaboration rules
+test_input_mapping                           BIN = 1 mapping, pad bits ignored
+test_round_half_up_and_saturate,             rounding ties both signs, SHIFT 0 and BREG-1,
+test_round_cannot_wrap_at_the_top,           clamps, SAT flag; 2,000 random words against a
+test_round_against_float                     float floor(v/2^s + 1/2)
+test_kernel_closed_form_equals_convolution   the closed-form boxcar^ORDER kernel equals ORDER
+                                             numpy convolutions
+test_model_equals_exact_reference            the comb output v (before rounding) of every
+                                             channel equals the convolution of that channel's
+                                             input with ORDER boxcars of length R*D, sampled at
+                                             R-1, 2R-1, ... (numpy object integers): the five
+                                             top-level sets at R = 2, a middle R and RMAX (three
+                                             outputs at R = 4096)
+test_full_scale_dc_wraps_and_stays_exact     most negative and most positive DC at R = RMAX:
+                                             the integrators wrap (all of them in the d2 set),
+                                             the output stays exact and settles at
+                                             level x (RD)^ORDER
+test_state_cleared_at_enable                 a second enabled run starts from zero state
+test_early_tlast_..., test_missing_tlast_    the frame rules by hand: counter restart, the
+..., test_no_frame_err_on_good_frames,       decimation count of short frames, output frames of
+test_frame_errors_against_direct_            all NCH channels; random frame lengths against an
+difference_form                              independent running-sum difference form
+test_impulse_response_is_sinc                impulses at every decimation phase rebuild the
+                                             kernel exactly; its DTFT equals the sinc^ORDER
+                                             formula within 1e-9, nulls at k/(RD)
+test_sine_response_is_sinc                   BIN = 16 sines from DC to past the decimated band:
+                                             fitted amplitude within sqrt(2)/A of abs(H(f))
+test_sigma_delta_stream,                     the modulator stream is +1/-1, repeatable per
+test_sigma_delta_dc_mean                     seed, tracks DC, and decimates to the sine (SQNR)
+test_register_reset_values,                  the register model's reset values and rules
 test_register_rules
-=========================================  ===================================================
+===========================================  ===================================================
 
 The sigma-delta modulator (``tests/cic/model/sigma_delta.py``) is a
 second-order Boser-Wooley loop with a one-bit quantiser and a 1e-3 dither

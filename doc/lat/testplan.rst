@@ -80,7 +80,7 @@ word:
 The predicted error power is the sum of the variances times the energies of
 their responses, plus the square of the sum of the means times the DC gains.
 The measured figure is the mean square of the difference from sample M + 2
-on. The check asks |10 log10(measured / predicted)| <= 1 dB.
+on. The check asks ``|10 log10(measured / predicted)| <= 1 dB``.
 
 Why 1 dB: over 30 seeds per set and three coefficient sets, with 2,000
 samples, the ratio's standard deviation is at most 0.28 dB (M = 32) and its
@@ -93,7 +93,7 @@ rounding residues that are uniform. The input is uniform noise in [-A, A)
 with A chosen from the float lattice's node peaks on the same input, so no
 node comes within 20 % of the W-bit range and the output stays within 80 %
 of full scale; A must span at least 64 input LSBs (the check fails
-otherwise). Coefficient sets: random k (|k| < 0.95, none zero); the
+otherwise). Coefficient sets: random k (``|k| < 0.95``, none zero); the
 minimum-phase half of ``scipy.signal.firwin(2M+1, 0.3)`` scaled to a_0 = 1,
 stepped down to k; alternating k = +c, -c with (1 + c)^M = 16, c <= 0.7.
 
