@@ -92,34 +92,34 @@ cycle model written from the specification's "Pipeline", "Latency" and
 "Units and their interfaces" sections, and resets the unit once in
 operation.
 
-===========================  =========================================  ======================
-file                         checks                                     parameter set
-===========================  =========================================  ======================
-``test_cic_regs.py``         map, reset values, every SLVERR rule, W1C, ORDER 3, RMAX 100,
-                             a sticky event in the cycle of its clear   BIN 16, BOUT 16
-                             stays set, partial strobes, outputs        (RATE field wider
-                             change exactly on the write's execution    than 2..RMAX)
+===========================  ===========================================  ======================
+file                         checks                                       parameter set
+===========================  ===========================================  ======================
+``test_cic_regs.py``         map, reset values, every SLVERR rule, W1C,   ORDER 3, RMAX 100,
+                             a sticky event in the cycle of its clear     BIN 16, BOUT 16
+                             stays set, partial strobes, outputs          (RATE field wider
+                             change exactly on the write's execution      than 2..RMAX)
                              edge, random traffic
-``test_cic_frame.py``        advance, tready, ENABLED two edges after   ORDER 2, RMAX 5,
-                             the enable, the CLEAR cycle, RATE latched, BIN 5 (pad bits),
-                             admission, channel and decimation          NCH 3
+``test_cic_frame.py``        advance, tready, ENABLED two edges after     ORDER 2, RMAX 5,
+                             the enable, the CLEAR cycle, RATE latched,   BIN 5 (pad bits),
+                             admission, channel and decimation            NCH 3
                              counters, FRAME_ERR pulse, hold-off of
                              decimating frames closer than NCH, snapshot
                              strobe ORDER stages behind admission, drain
                              (a start waits), disable with a full buffer
-``test_cic_integrator.py``   per-channel add and wrap, clear, hold,     ORDER 6, D 2,
-                             words of other channels untouched          RMAX 4096, BIN 16,
-                                                                        NCH 5 (BREG 94)
-``test_cic_decim.py``        snapshot, one word a cycle from channel    NCH 5, BREG 14
+``test_cic_integrator.py``   per-channel add and wrap, clear, hold,       ORDER 6, D 2,
+                             words of other channels untouched            RMAX 4096, BIN 16,
+                                                                          NCH 5 (BREG 94)
+``test_cic_decim.py``        snapshot, one word a cycle from channel      NCH 5, BREG 14
                              0, a snapshot on the edge of the previous
                              frame's last word, hold
-``test_cic_comb.py``         in - in(D ago) per channel, wrap, clear,   D 2, NCH 3, BREG 94
+``test_cic_comb.py``         in - in(D ago) per channel, wrap, clear,     D 2, NCH 3, BREG 94
                              hold
-``test_cic_round.py``        SHIFT taken at channel 0 and kept for the  BREG 20, BOUT 12,
-                             frame, ties, clamps, sign extension,       NCH 3
+``test_cic_round.py``        SHIFT taken at channel 0 and kept for the    BREG 20, BOUT 12,
+                             frame, ties, clamps, sign extension,         NCH 3
                              SAT pulse on the cycle after a clamped
                              word, hold
-===========================  =========================================  ======================
+===========================  ===========================================  ======================
 
 Top-level tests
 ===============
