@@ -48,9 +48,9 @@ test_full_scale_dc_wraps_and_stays_exact     most negative and most positive DC 
                                              the output stays exact and settles at
                                              level x (RD)^ORDER
 test_state_cleared_at_enable                 a second enabled run starts from zero state
-test_early_tlast_..., test_missing_tlast_    the frame rules by hand: counter restart, the
-..., test_no_frame_err_on_good_frames,       decimation count of short frames, output frames of
-test_frame_errors_against_direct_            all NCH channels; random frame lengths against an
+test_early_tlast_*, test_missing_tlast_*,    the frame rules by hand: counter restart, the
+test_no_frame_err_on_good_frames,            decimation count of short frames, output frames of
+test_frame_errors_against_direct\_           all NCH channels; random frame lengths against an
 difference_form                              independent running-sum difference form
 test_impulse_response_is_sinc                impulses at every decimation phase rebuild the
                                              kernel exactly; its DTFT equals the sinc^ORDER
@@ -202,8 +202,8 @@ test_axil_channel_order     hand-driven AW before W, W before AW, together; B an
                             strobes 0101; reset with a response pending
 test_zero_toggles_idle      every signal of the design (hierarchy walk, checkers and clock
                             excluded) still for 100 idle cycles, enabled and disabled; the
-                            counter sees intg_, dec_, comb_, rnd_ signals move while
-                            streaming; every change of a comb_* or rnd_* signal lies within
+                            counter sees ``intg_``, ``dec_``, ``comb_``, ``rnd_`` signals move while
+                            streaming; every change of a ``comb_*`` or ``rnd_*`` signal lies within
                             the window [a+1, a+2*ORDER+7+NCH] of a decimating frame ending at
                             edge a
 test_frequency_response     impulses (amplitude c+1 on channel c; -1 baseline and +1 impulse
