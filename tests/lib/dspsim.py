@@ -64,8 +64,17 @@ def checker_sources(block):
 def python_paths(block):
     """Folders a block's cocotb modules import from: its test folders and tests/lib."""
     tests = REPO / "tests" / block
-    return [str(tests / sub) for sub in ("unit", "top", "model", "common")] + [
+    return [str(tests)] + [str(tests / sub) for sub in ("unit", "top", "model", "common")] + [
         str(REPO / "tests" / "lib")]
+
+
+def foreign_test_folder(entry, block):
+    """True for a folder of another block's tests (or of this block's, placed again in front)."""
+    try:
+        relative = Path(entry).resolve().relative_to(REPO / "tests")
+    except ValueError:
+        return False
+    return bool(relative.parts) and relative.parts[0] != "lib"
 
 
 def run_cocotb(block, toplevel, sources, test_module, build_name, parameters=None, seed=1,
@@ -103,30 +112,30 @@ def run_cocotb(block, toplevel, sources, test_module, build_name, parameters=Non
         always=True,
         log_file=str(build_dir / "build.log"),
     )
-    paths = python_paths(block)
-    env = dict(extra_env or {})
-    if os.environ.get("PYTHONPATH"):
-        paths.append(os.environ["PYTHONPATH"])
-    env["PYTHONPATH"] = os.pathsep.join(paths)
-    # The cocotb runner hands the simulator its own sys.path as PYTHONPATH.
-    for entry in reversed(paths):
-        if entry not in sys.path:
-            sys.path.insert(0, entry)
     results_xml = build_dir / "results.xml"
     if results_xml.exists():
         results_xml.unlink()
-    runner.test(
-        hdl_toplevel=toplevel,
-        test_module=test_module,
-        testcase=testcase,
-        build_dir=str(build_dir),
-        test_dir=str(build_dir),
-        seed=seed,
-        plusargs=plusargs,
-        extra_env=env,
-        results_xml=str(results_xml),
-        log_file=str(build_dir / "sim.log"),
-    )
+    # The cocotb runner hands the simulator its own sys.path as PYTHONPATH. One pytest worker
+    # runs the tests of several blocks, whose cocotb modules share names (test_top), so the
+    # simulation sees this block's test folders first and no other block's.
+    saved_path = list(sys.path)
+    sys.path[:] = python_paths(block) + [entry for entry in saved_path
+                                         if not foreign_test_folder(entry, block)]
+    try:
+        runner.test(
+            hdl_toplevel=toplevel,
+            test_module=test_module,
+            testcase=testcase,
+            build_dir=str(build_dir),
+            test_dir=str(build_dir),
+            seed=seed,
+            plusargs=plusargs,
+            extra_env=dict(extra_env or {}),
+            results_xml=str(results_xml),
+            log_file=str(build_dir / "sim.log"),
+        )
+    finally:
+        sys.path[:] = saved_path
     num_tests, num_failed = get_results(results_xml)
     assert num_tests > 0, f"{block}/{build_name}: no cocotb test ran"
     assert num_failed == 0, f"{block}/{build_name}: {num_failed} of {num_tests} cocotb tests failed"
