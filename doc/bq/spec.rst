@@ -81,8 +81,9 @@ latency       5*SECTIONS + 8 cycles                    28        23
 State arrays, all flops: shadow coefficients NSEC*5*BCOEFF bits, active
 coefficients L*GMAX*5*BCOEFF bits, each engine's history 2*(GMAX+1)*BDATA
 bits. The largest legal set (NSEC = 8, BCOEFF = 24, BDATA = 32) needs 960,
-960 (1,200 at L = 5, 6 or 7) and 576 bits, inside the 4,096-bit limit per
-array; the check exists all the same.
+960 (1,080 at L = 3, 1,200 at L = 5, 1,440 at L = 6, 1,680 at L = 7) and
+576 bits, inside the 4,096-bit limit per array; the check exists all the
+same.
 
 Illegal combinations stop elaboration. Verilog-2005 has no elaboration-time
 error task, so ``bq_top`` instantiates, inside a generate branch, a module
