@@ -4,15 +4,20 @@ ADDR_W outside 3..32 and OUTSTANDING outside 1..2 stop each tool with the missin
 names the broken rule (and not the other one); the corners of both ranges build.
 """
 
-import os
-import shutil
-import subprocess
+import sys
 from pathlib import Path
 
 import pytest
 
 REPO = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "tests" / "lib"))
+import dspelab  # noqa: E402
+from dspelab import set_id  # noqa: E402
+
 SOURCE = "rtl/common/dsp_axil_slave.v"
+# The cell stands alone: its one source is named directly, with no include folder.
+SOURCES = [SOURCE]
+INCLUDE_DIRS = []
 TOP = "dsp_axil_slave"
 TIMEOUT_S = 120
 
@@ -27,43 +32,12 @@ ILLEGAL_SETS = [
     ({"OUTSTANDING": 3}, OUTSTANDING_RANGE),
 ]
 LEGAL_SETS = [{}, {"ADDR_W": 3, "OUTSTANDING": 1}, {"ADDR_W": 32, "OUTSTANDING": 2}]
-TOOLS = ["verilator", "slang", "yosys", "iverilog"]
-
-
-def build_command(tool, params):
-    if tool == "verilator":
-        return ["verilator", "--lint-only", "-Wno-fatal", *[f"-G{k}={v}" for k, v in params.items()],
-                SOURCE, "--top-module", TOP]
-    if tool == "slang":
-        overrides = []
-        for name, value in params.items():
-            overrides += ["-G", f"{name}={value}"]
-        return ["slang", *overrides, SOURCE, "--top", TOP]
-    if tool == "yosys":
-        script = f"read_verilog {SOURCE}; "
-        if params:
-            script += "chparam " + " ".join(f"-set {k} {v}" for k, v in params.items()) + f" {TOP}; "
-        return ["yosys", "-p", script + f"hierarchy -top {TOP} -check"]
-    if tool == "iverilog":
-        return ["iverilog", "-g2005", *[f"-P{TOP}.{k}={v}" for k, v in params.items()], "-s", TOP,
-                "-o", os.devnull, SOURCE]
-    raise ValueError(tool)
+TOOLS = dspelab.TOOLS
 
 
 def elaborate(tool, params):
-    if shutil.which(tool) is None:
-        pytest.fail(f"{tool} is not on PATH: the elaboration check cannot run")
-    command = build_command(tool, params)
-    try:
-        result = subprocess.run(command, cwd=REPO, env=dict(os.environ, TMPDIR="/tmp"), capture_output=True,
-                                text=True, timeout=TIMEOUT_S, check=False)
-    except subprocess.TimeoutExpired:
-        pytest.fail(f"{tool} timed out after {TIMEOUT_S} s: {' '.join(command)}")
-    return result.returncode, result.stdout + result.stderr
-
-
-def set_id(params):
-    return "-".join(f"{k}={v}" for k, v in params.items()) or "defaults"
+    """Run one tool on dsp_axil_slave from the repository root; return (exit code, all output)."""
+    return dspelab.elaborate(tool, TOP, SOURCES, INCLUDE_DIRS, params, TIMEOUT_S)
 
 
 @pytest.mark.parametrize("tool", TOOLS)

@@ -4,15 +4,15 @@ Every illegal parameter set of the specification must stop each tool with the mi
 names the broken rule (and no rule the set keeps); the defaults and the legal corners must build.
 """
 
-import os
-import shutil
-import subprocess
 import sys
 from pathlib import Path
 
 import pytest
 
 REPO = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(REPO / "tests" / "lib"))
+import dspelab  # noqa: E402
+from dspelab import set_id  # noqa: E402
 sys.path.insert(0, str(REPO / "tests" / "bq" / "model"))
 from bq_model import (  # noqa: E402
     RULE_BACC_MIN, RULE_BACC_RANGE, RULE_BCOEFF_RANGE, RULE_BDATA_RANGE, RULE_BIN_RANGE,
@@ -54,69 +54,14 @@ LEGAL_SETS = [
     {"NSEC": 1, "BIN": 2, "BCOEFF": 4, "BDATA": 8, "BACC": 14, "BOUT": 2, "L": 1},
 ]
 
-TOOLS = ["verilator", "slang", "yosys", "iverilog"]
-
-
-def rtl_files():
-    """Source paths of the RTL file list, relative to the repository root."""
-    files = []
-    for raw_line in (REPO / FILE_LIST).read_text().splitlines():
-        line = raw_line.strip()
-        if not line or line.startswith("//") or line.startswith("#"):
-            continue
-        if line.startswith(("-", "+")) or len(line.split()) != 1:
-            raise ValueError(f"{FILE_LIST}: cannot parse line {raw_line!r}")
-        files.append(line)
-    if not files:
-        raise ValueError(f"{FILE_LIST} lists no files")
-    return files
-
-
-def build_command(tool, params):
-    """Command line that elaborates bq_top with the given parameter overrides."""
-    if tool == "verilator":
-        overrides = [f"-G{name}={value}" for name, value in params.items()]
-        return ["verilator", "--lint-only", "-Wno-fatal", *[f"-I{d}" for d in INCLUDE_DIRS],
-                *overrides, "-f", FILE_LIST, "--top-module", TOP]
-    if tool == "slang":
-        overrides = []
-        for name, value in params.items():
-            overrides += ["-G", f"{name}={value}"]
-        includes = []
-        for directory in INCLUDE_DIRS:
-            includes += ["-I", directory]
-        return ["slang", *includes, *overrides, "-f", FILE_LIST, "--top", TOP]
-    if tool == "yosys":
-        includes = " ".join(f"-I{d}" for d in INCLUDE_DIRS)
-        script = f"read_verilog {includes} {' '.join(rtl_files())}; "
-        if params:
-            sets = " ".join(f"-set {name} {value}" for name, value in params.items())
-            script += f"chparam {sets} {TOP}; "
-        script += f"hierarchy -top {TOP} -check"
-        return ["yosys", "-q", "-p", script]
-    if tool == "iverilog":
-        overrides = [f"-P{TOP}.{name}={value}" for name, value in params.items()]
-        return ["iverilog", "-g2005", *[f"-I{d}" for d in INCLUDE_DIRS], *overrides, "-s", TOP,
-                "-o", os.devnull, *rtl_files()]
-    raise ValueError(f"unknown tool {tool}")
+TOOLS = dspelab.TOOLS
 
 
 def elaborate(tool, params):
     """Run one tool on bq_top from the repository root; return (exit code, all output)."""
-    if shutil.which(tool) is None:
-        pytest.fail(f"{tool} is not on PATH: the elaboration check cannot run")
-    command = build_command(tool, params)
-    env = dict(os.environ, TMPDIR="/tmp")
-    try:
-        result = subprocess.run(command, cwd=REPO, env=env, capture_output=True, text=True,
-                                timeout=TIMEOUT_S, check=False)
-    except subprocess.TimeoutExpired:
-        pytest.fail(f"{tool} timed out after {TIMEOUT_S} s: {' '.join(command)}")
-    return result.returncode, result.stdout + result.stderr
-
-
-def set_id(params):
-    return "-".join(f"{name}={value}" for name, value in params.items()) or "defaults"
+    # Yosys runs quiet here: its output holds only the warnings and errors.
+    return dspelab.elaborate(tool, TOP, FILE_LIST, INCLUDE_DIRS, params, TIMEOUT_S,
+                             yosys_quiet=True)
 
 
 def test_sets_break_what_they_say():

@@ -4,16 +4,19 @@ Every illegal parameter set of the specification must stop each tool with the mi
 that names the broken rule (and no other rule); the defaults and the legal corners must build.
 """
 
-import os
-import shutil
-import subprocess
+import sys
 from pathlib import Path
 
 import pytest
 
 REPO = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(REPO / "tests" / "lib"))
+import dspelab  # noqa: E402
+from dspelab import set_id  # noqa: E402
+
 FILE_LIST = "rtl/fir/fir_rtl.f"
-INCLUDE_DIR = "rtl/fir"
+# No common cells: the FIR core builds from its own folder only.
+INCLUDE_DIRS = ["rtl/fir"]
 TOP = "fir_top"
 TIMEOUT_S = 120
 
@@ -55,65 +58,12 @@ LEGAL_SETS = [
     {"N": 2, "L": 2, "BIN": 2, "BCOEFF": 2, "BACC": 4, "BOUT": 2},
 ]
 
-TOOLS = ["verilator", "slang", "yosys", "iverilog"]
-
-
-def rtl_files():
-    """Source paths of the RTL file list, relative to the repository root."""
-    files = []
-    for raw_line in (REPO / FILE_LIST).read_text().splitlines():
-        line = raw_line.strip()
-        if not line or line.startswith("//") or line.startswith("#"):
-            continue
-        if line.startswith(("-", "+")) or len(line.split()) != 1:
-            raise ValueError(f"{FILE_LIST}: cannot parse line {raw_line!r}")
-        files.append(line)
-    if not files:
-        raise ValueError(f"{FILE_LIST} lists no files")
-    return files
-
-
-def build_command(tool, params):
-    """Command line that elaborates fir_top with the given parameter overrides."""
-    if tool == "verilator":
-        overrides = [f"-G{name}={value}" for name, value in params.items()]
-        return ["verilator", "--lint-only", "-Wno-fatal", f"-I{INCLUDE_DIR}", *overrides,
-                "-f", FILE_LIST, "--top-module", TOP]
-    if tool == "slang":
-        overrides = []
-        for name, value in params.items():
-            overrides += ["-G", f"{name}={value}"]
-        return ["slang", "-I", INCLUDE_DIR, *overrides, "-f", FILE_LIST, "--top", TOP]
-    if tool == "yosys":
-        script = f"read_verilog -I{INCLUDE_DIR} {' '.join(rtl_files())}; "
-        if params:
-            sets = " ".join(f"-set {name} {value}" for name, value in params.items())
-            script += f"chparam {sets} {TOP}; "
-        script += f"hierarchy -top {TOP} -check"
-        return ["yosys", "-p", script]
-    if tool == "iverilog":
-        overrides = [f"-P{TOP}.{name}={value}" for name, value in params.items()]
-        return ["iverilog", "-g2005", f"-I{INCLUDE_DIR}", *overrides, "-s", TOP,
-                "-o", os.devnull, *rtl_files()]
-    raise ValueError(f"unknown tool {tool}")
+TOOLS = dspelab.TOOLS
 
 
 def elaborate(tool, params):
     """Run one tool on fir_top from the repository root; return (exit code, all output)."""
-    if shutil.which(tool) is None:
-        pytest.fail(f"{tool} is not on PATH: the elaboration check cannot run")
-    command = build_command(tool, params)
-    env = dict(os.environ, TMPDIR="/tmp")
-    try:
-        result = subprocess.run(command, cwd=REPO, env=env, capture_output=True, text=True,
-                                timeout=TIMEOUT_S, check=False)
-    except subprocess.TimeoutExpired:
-        pytest.fail(f"{tool} timed out after {TIMEOUT_S} s: {' '.join(command)}")
-    return result.returncode, result.stdout + result.stderr
-
-
-def set_id(params):
-    return "-".join(f"{name}={value}" for name, value in params.items()) or "defaults"
+    return dspelab.elaborate(tool, TOP, FILE_LIST, INCLUDE_DIRS, params, TIMEOUT_S)
 
 
 @pytest.mark.parametrize("tool", TOOLS)

@@ -1,19 +1,18 @@
 """The lattice block's view of the shared simulation runner: its file lists, its default
 parameters, the parameter set handed to a simulation and the pytest entries of unit and top tests.
 
-The pytest entry passes the HDL parameters as JSON and the set name in two environment variables,
-so the cocotb module sees the same set and keeps its named seeds distinct per set.
+The pytest entry hands the HDL parameters and the set name to the simulation through
+dspsim.run_param_set, so the cocotb module sees the same set (dspbench.env_params and
+dspbench.env_set_name) and keeps its named seeds distinct per set.
 """
 
-import json
-import os
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 import dspsim  # noqa: E402
-from dspbench import named_rng, set_seed  # noqa: E402
+from dspbench import env_params, env_set_name, named_rng, set_seed  # noqa: E402,F401
 from lat_model import LatParams  # noqa: E402
 
 BLOCK = "lat"
@@ -22,8 +21,6 @@ RTL_DIR = REPO / "rtl" / BLOCK
 CHK_DIR = RTL_DIR / "checkers"
 COMMON_RTL_DIR = REPO / "rtl" / "common"
 COMMON_CHK_DIR = COMMON_RTL_DIR / "checkers"
-PARAMS_ENV = "LAT_PARAMS"
-SET_ENV = "LAT_SET"
 
 DEFAULT_PARAMS = {"M": 8, "BIN": 16, "BK": 16, "GUARD": 3, "BOUT": 16, "E": 1}
 
@@ -38,18 +35,14 @@ def with_defaults(overrides):
     return params
 
 
-def env_params():
-    """The HDL parameters of the running simulation, as a dictionary."""
-    return json.loads(os.environ[PARAMS_ENV])
-
-
 def sim_params():
     """The HDL parameters of the running simulation, as LatParams."""
     return LatParams(**env_params())
 
 
 def set_name():
-    return os.environ[SET_ENV]
+    """The name of the running simulation's parameter set."""
+    return env_set_name()
 
 
 def rng_for(seed):
@@ -82,12 +75,18 @@ def top_sources():
 
 def run_sim(toplevel, sources, test_module, build_name, set_label, params, seed=None,
             testcase=None):
-    """Build `toplevel` with `params` and run the cocotb module `test_module` on it."""
+    """Build `toplevel` with `params` and run the cocotb module `test_module` on it.
+
+    `build_name` is <prefix>_<set_label>; without `seed` the simulator seed is derived from the
+    set name (dspbench.set_seed).
+    """
+    suffix = f"_{set_label}"
+    if not build_name.endswith(suffix) or len(build_name) == len(suffix):
+        raise ValueError(f"build name {build_name!r} does not end in {suffix!r}")
     if seed is None:
         seed = set_seed(set_label)
-    return dspsim.run_cocotb(
-        BLOCK, toplevel, sources, test_module, build_name, params, seed=seed, testcase=testcase,
-        extra_env={PARAMS_ENV: json.dumps(params), SET_ENV: set_label})
+    return dspsim.run_param_set(BLOCK, toplevel, sources, test_module, set_label, params,
+                                build_name[:-len(suffix)], seed=seed, testcase=testcase)
 
 
 def run_unit(unit, test_module, set_label, params, cells=(), extra_units=()):
