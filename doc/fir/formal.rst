@@ -37,30 +37,43 @@ hierarchical reference.
 Engines: ``abc pdr`` (property-directed reachability, which finds its own
 inductive invariant) for the stream control and the register map;
 ``smtbmc yices`` k-induction for the commit check, whose walk lemmas make it
-inductive.
+inductive in one step at every tap count, the default N = 32 included.
 
 ==================  ==================================================  ============  ====================
 harness             parameter sets (task)                               engine        depth / PDR frames
 ==================  ==================================================  ============  ====================
-fir_commit_check    N=4 BIN=8 BCOEFF=12 BACC=20 (n4_kind)               k-induction   10
-fir_commit_check    N=5 BIN=3 BCOEFF=3 BACC=6 BOUT=3 L=2 (n5_kind)      k-induction   11
-fir_commit_check    N=8 BIN=8 BCOEFF=12 BACC=20 (n8_kind)               k-induction   4
+fir_commit_check    N=4 BIN=8 BCOEFF=12 BACC=20 (n4_kind)               k-induction   10 (inductive at 1)
+fir_commit_check    N=5 BIN=3 BCOEFF=3 BACC=6 BOUT=3 L=2 (n5_kind)      k-induction   11 (inductive at 1)
+fir_commit_check    N=8 BIN=8 BCOEFF=12 BACC=20 (n8_kind)               k-induction   4 (inductive at 1)
+fir_commit_check    defaults, N=32 BCOEFF=12 BACC=24 (n32_kind)         k-induction   3 (inductive at 1)
+fir_commit_check    N=32 BIN=8 BCOEFF=12 BACC=20 (n32_b20_kind)         k-induction   3 (inductive at 1)
 fir_stream_ctl      defaults, N=32 L=4, P=8 R=4 (defaults_pdr)          abc pdr       39 frames
 fir_stream_ctl      N=33 L=4, P=9 R=1 (n33_l4_pdr)                      abc pdr       35 frames
-fir_axil_regs       N=4 (n4_pdr), N=3 (n3_pdr), default widths          abc pdr       4 / 5 frames
+fir_axil_regs       N=4 (n4_pdr), N=3 (n3_pdr), default widths          abc pdr       5 / 3 frames
+fir_axil_regs       defaults, N=32 BCOEFF=12 BACC=24 (n32_pdr)          abc pdr       6 frames
+fir_axil_regs       defaults, N=32 BCOEFF=12 BACC=24 (n32_kind)         k-induction   1
 ==================  ==================================================  ============  ====================
 
-One cover task per harness (``n4_cover``, ``n33_l4_cover``, ``n4_cover``;
-smtbmc, bounded) must reach every ``c_*`` cover point of the harness, so that
-no proof passes because its antecedents cannot happen: an accepted swap, a
-rejection and a rejection followed by an accepted commit; a stall at the last
-pass, the ragged last-pass mask and back-to-back outputs at N = 33, L = 4; a
-commit start, a locked write answered SLVERR on the bus, a tap written, a
-QOUT range error and STATUS read while busy.
+One cover task per harness (``n4_cover``, ``n33_l4_cover``, ``n4_cover``; the
+commit check's also at N = 32 as ``n32_b20_cover``, the register map's at the
+defaults as ``n32_cover``; smtbmc, bounded) must
+reach every ``c_*`` cover point of the harness, so that no proof passes
+because its antecedents cannot happen: an accepted swap, a rejection and a
+rejection followed by an accepted commit; a stall at the last pass, the ragged
+last-pass mask and back-to-back outputs at N = 33, L = 4; a commit start, a
+locked write answered SLVERR on the bus, a tap written, a QOUT range error,
+STATUS read while busy, and AW held for W and W held for AW (the write holding
+registers of the induction lemmas).
 
-The commit-check sets lower BACC so that both verdicts are reachable (at the
-default widths every set of eight or fewer taps is accepted); N = 5 has an
-index that wraps below 2^AW, N = 3 leaves most of the COEFF page unmapped.
+The commit-check sets other than the defaults lower BACC so that both
+verdicts are reachable (at the default widths every set of eight or fewer taps
+is accepted, and of 32 taps only the set of all -2048 is rejected); N = 5 has
+an index that wraps below 2^AW, N = 3 leaves most of the COEFF page unmapped.
+At N = 32 a rejection followed by an accepted commit takes two walks and one
+cycle with the shadow free, 72 cycles after reset, so ``n32_b20_cover`` looks
+for its cover points at that step only (``skip 72``): a search through every
+earlier step, which has to show each point unreachable there, did not end
+within 400 s.
 
 Assumptions
 ===========
@@ -120,7 +133,42 @@ f_swap_state             a_swap_state         swap == SWAP_PENDING and swap_ok
 =======================  ===================  ===========================================
 
 The checker sees the state through its bind, decoded with the unit's own
-named states (``cc_in_idle``, ``cc_in_check``, ``cc_in_pending``).
+named states (``cc_in_idle``, ``cc_in_check``, ``cc_in_pending``), and the
+walk registers (``cc_idx``, ``cc_select_done``, ``cc_tap_valid``, ``cc_tap``,
+``cc_sum``).
+
+The proof is kept inductive by lemmas over the walk and over a reference of
+the set under check: prefix sums of abs(b_i) (``f_ref_pre``, element j the sum
+over taps 0..j-1) that the harness recomputes from the shadow taps while the
+shadow is free and carries over from the last cycle while it is locked.
+Carried over, an induction step reuses the sums of the step before instead of
+having to show two adder chains over the taps of two cycles equal; the walk
+sum is compared with the entry of its busy cycle in one lemma over the index
+(one lemma per busy cycle instead leaves yices minutes of search at N = 32).
+With these lemmas every commit-check set is inductive in one step, N = 32 in
+about 17 s.
+
+==========================  ==========================  ========================================
+formal                      checker                     lemma
+==========================  ==========================  ========================================
+f_ref_base                  a_ref_base                  reference prefix sum 0 is zero
+g_ref_step[j].f_ref_step    g_ref_step[j].a_ref_step    reference sum j+1 == sum j + abs(b_j)
+                                                        of the current taps, j = 0..N-1
+f_ref_exact                 a_ref_exact                 reference sum N == sum abs(b_i) of the
+                                                        current taps
+f_busy_locked               a_busy_locked               busy: the shadow was locked on the
+                                                        last edge (the reference carried over)
+f_walk_idx_range            a_walk_idx_range            tap index < N
+f_walk_idx                  a_walk_idx                  in busy cycle c of CHECK: index c,
+                                                        0 once c >= N
+f_walk_done                 a_walk_done                 in CHECK: all selected == c >= N
+f_walk_valid                a_walk_valid                in CHECK: tap valid == 1 <= c <= N
+f_walk_tap                  a_walk_tap                  in CHECK, tap valid: operand == b_(c-1)
+f_walk_sum                  a_walk_sum                  in CHECK: partial sum == reference sum
+                                                        of the taps added, min(max(c-1,0),N)
+f_walk_rest                 a_walk_rest                 outside CHECK: index, done, tap valid
+                                                        and sum at zero
+==========================  ==========================  ========================================
 
 fir_stream_ctl (``fir_stream_ctl_chk``)
 ---------------------------------------
@@ -192,16 +240,55 @@ f_rd_data                   a_rd_data                   read data: STATUS bits, 
 f_idle_at_release           a_idle_at_release           idle when reset releases
 ==========================  ==========================  ========================================
 
+At the delivered defaults (N = 32, a 384-bit shadow and its reference copy)
+the proof is kept inductive by state invariants over the lock, the commit
+start's response and the slave's channel registers, which the harness reads
+by hierarchical reference (``regs_locked``, ``regs_wr_ok`` and the slave's
+``slv_aw_full``, ``slv_w_full``, ``slv_ar_full``). The shadow needs no lemma
+of its own: ``f_shadow_model`` already ties every tap and Qout to the harness
+copy that only accepted writes update. With these invariants the whole set is
+inductive in one step, so ``n32_kind`` closes at depth 1 (without
+``f_wr_strobe_free`` it needs depth 2, for ``f_commit_with_bvalid``), and
+``n32_pdr`` proves the same set by PDR. The slave-state rows are those of
+OUTSTANDING = 1, the value the unit instantiates.
+
+==========================  ==========================  ========================================
+formal                      checker                     property (state level)
+==========================  ==========================  ========================================
+f_lock_state                a_lock_state                the lock == cc_busy or the commit start
+f_lock_no_write             a_lock_no_write             no write accepted while locked
+f_start_response            a_start_response            commit start with its BVALID and OKAY,
+                                                        no write strobe
+f_wr_strobe_free            a_wr_strobe_free            write strobe: no BVALID, no half held
+f_b_free                    a_b_free                    no write half held while BVALID
+f_hold_one                  a_hold_one                  AW and W never both held
+f_awready_free              a_awready_free              AWREADY: no AW held, no write strobe,
+                                                        no BVALID
+f_wready_free               a_wready_free               WREADY: no W held, no write strobe,
+                                                        no BVALID
+f_rd_strobe_free            a_rd_strobe_free            read strobe: no RVALID
+f_ar_not_held               a_ar_not_held               AR never held: strobed when accepted
+f_arready_free              a_arready_free              ARREADY: no read strobe, no RVALID
+==========================  ==========================  ========================================
+
 Induction lemmas
 ================
 
 Facts about internal registers that make a proof inductive. They are proved
 with the rest and are not specification properties, so they have no checker
-counterpart:
+counterpart, except the commit check's and the register map's, which their
+checkers assert as well:
 
 * ``dsp_skid_buf_formal.f_second_data`` (with the common cells): with two
   entries the second data register holds the reference's second entry
   (needed by k-induction only);
-* ``fir_commit_check_formal.f_walk_*``: in busy cycle c of CHECK the walk has
-  selected taps 0..c-1 and added taps 0..c-2 (index, done flag, tap valid,
-  selected tap, partial sum of abs(b_i)); outside CHECK it rests at zero.
+* ``fir_commit_check_formal``: the walk and reference lemmas listed with the
+  commit check's properties (in busy cycle c of CHECK the walk has selected
+  taps 0..c-1 and added taps 0..c-2, against prefix sums of abs(b_i) carried
+  over while the shadow is locked; outside CHECK it rests at zero), each also
+  an ``a_x`` of ``fir_commit_check_chk``;
+* ``fir_axil_regs_formal``: the state invariants listed with the register
+  map's properties (the lock, the commit start's response, the slave's
+  holding, strobe and response registers), each also an ``a_x`` of
+  ``fir_axil_regs_chk``, so that every simulation checks what the proof
+  leans on.

@@ -23,6 +23,7 @@ module fir_commit_check_formal #(
   localparam [1:0] SWAP_PENDING = 2'd2;
   localparam F_CNT_W = 10;
   localparam [F_CNT_W-1:0] F_CNT_MAX = {F_CNT_W{1'b1}};
+  localparam [F_CNT_W-1:0] F_TAPS = N;
   localparam [F_CNT_W-1:0] F_LAST_CHECK = N + 1;  // busy cycles 0..N+1 are the walk
   localparam [F_CNT_W-1:0] F_PENDING = N + 2;
   localparam [63:0] F_BOUND = 64'd1 << (BACC - BIN);
@@ -70,6 +71,8 @@ module fir_commit_check_formal #(
   wire f_live = rst_n;
   wire f_live2 = rst_n && f_prev_rst_n;
   wire f_release = rst_n && !f_prev_rst_n;
+  // The shadow was locked on the last edge, so the taps have not changed since then.
+  wire f_locked = f_live2 && f_prev_lock;
 
   // Environment: the register file starts a commit only while not busy, and locks the
   // shadow (no write takes effect) from the start pulse until busy clears.
@@ -88,43 +91,6 @@ module fir_commit_check_formal #(
   // Busy cycles since the commit start, saturating.
   reg [F_CNT_W-1:0] f_cnt;
 
-  // Reference verdict: sum of |b_i| over the shadow taps, in a width that cannot wrap, and
-  // the partial sum of the taps the walk has added so far (for the walk lemmas).
-  localparam F_SUM_W = BCOEFF + $clog2(N) + 1;
-  reg [F_SUM_W-1:0] f_abs_sum;
-  reg [F_SUM_W-1:0] f_walk_sum;
-  reg [BCOEFF-1:0] f_tap;
-  reg [BCOEFF-1:0] f_abs;
-  reg [BCOEFF-1:0] f_walk_tap;
-  reg [F_CNT_W-1:0] f_walk_added;  // taps added into the walk sum
-  integer tap_idx;
-
-  always @(*) begin
-    f_abs_sum  = {F_SUM_W{1'b0}};
-    f_walk_sum = {F_SUM_W{1'b0}};
-    f_walk_tap = {BCOEFF{1'b0}};
-    if (f_cnt == {F_CNT_W{1'b0}}) begin
-      f_walk_added = {F_CNT_W{1'b0}};
-    end else if (f_cnt <= N) begin
-      f_walk_added = f_cnt - 1'b1;
-    end else begin
-      f_walk_added = N;
-    end
-    for (tap_idx = 0; tap_idx < N; tap_idx = tap_idx + 1) begin
-      f_tap = regs_shadow_taps[tap_idx*BCOEFF+:BCOEFF];
-      f_abs = f_tap[BCOEFF-1] ? (~f_tap + 1'b1) : f_tap;  // |-2^(BCOEFF-1)| still fits
-      f_abs_sum = f_abs_sum + f_abs;
-      if (tap_idx < f_walk_added) begin
-        f_walk_sum = f_walk_sum + f_abs;
-      end
-      if (tap_idx == f_walk_added) begin
-        f_walk_tap = f_tap;
-      end
-    end
-  end
-
-  wire f_accept = f_abs_sum < F_BOUND;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       f_cnt <= {F_CNT_W{1'b0}};
@@ -134,6 +100,57 @@ module fir_commit_check_formal #(
       f_cnt <= f_cnt + 1'b1;
     end
   end
+
+  // Reference verdict: sum of |b_i| over the shadow taps as a chain of prefix sums,
+  // f_pre[j] = sum over taps 0..j-1. BCOEFF + ceil(log2 N) bits cannot wrap: N taps of at
+  // most 2^(BCOEFF-1) sum to at most 2^(BCOEFF-1+ceil(log2 N)).
+  localparam F_SUM_W = BCOEFF + $clog2(N);
+  localparam [F_SUM_W-1:0] F_SUM_ZERO = {F_SUM_W{1'b0}};
+  localparam [F_SUM_W-BCOEFF-1:0] F_ABS_PAD = {(F_SUM_W - BCOEFF) {1'b0}};
+
+  wire [ BCOEFF-1:0] f_tap[0:N-1];
+  wire [ BCOEFF-1:0] f_abs[0:N-1];
+  wire [F_SUM_W-1:0] f_pre[  0:N];
+
+  assign f_pre[0] = F_SUM_ZERO;
+
+  genvar tap_idx;
+  generate
+    for (tap_idx = 0; tap_idx < N; tap_idx = tap_idx + 1) begin : g_pre
+      assign f_tap[tap_idx] = regs_shadow_taps[tap_idx*BCOEFF+:BCOEFF];
+      // |-2^(BCOEFF-1)| = 2^(BCOEFF-1) still fits in BCOEFF unsigned bits.
+      assign f_abs[tap_idx] = f_tap[tap_idx][BCOEFF-1] ? (~f_tap[tap_idx] + 1'b1) : f_tap[tap_idx];
+      assign f_pre[tap_idx+1] = f_pre[tap_idx] + {F_ABS_PAD, f_abs[tap_idx]};
+    end
+  endgenerate
+
+  wire f_accept = f_pre[N] < F_BOUND;
+
+  // Induction reference for the walk: the prefix sums of the set under check, recomputed
+  // while the shadow is free and carried over from the last cycle while it is locked. The
+  // lemmas f_ref_base and g_ref_step[j].f_ref_step (the chain rebuilt on the current taps)
+  // and f_ref_exact tie it to f_pre; carried over, it lets one induction step reuse the
+  // sums of the step before instead of comparing two chains over the taps of two cycles.
+  reg [F_SUM_W-1:0] f_held_pre[0:N];
+  wire [F_SUM_W-1:0] f_ref_pre[0:N];
+
+  genvar ref_idx;
+  generate
+    for (ref_idx = 0; ref_idx <= N; ref_idx = ref_idx + 1) begin : g_ref
+      assign f_ref_pre[ref_idx] = f_locked ? f_held_pre[ref_idx] : f_pre[ref_idx];
+      always @(posedge clk) begin
+        f_held_pre[ref_idx] <= f_ref_pre[ref_idx];
+      end
+    end
+    for (ref_idx = 0; ref_idx < N; ref_idx = ref_idx + 1) begin : g_ref_step
+      always @(*) begin
+        if (f_live) begin
+          f_ref_step :
+          assert (f_ref_pre[ref_idx+1] == f_ref_pre[ref_idx] + {F_ABS_PAD, f_abs[ref_idx]});
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     f_prev_rst_n    <= rst_n;
@@ -150,6 +167,22 @@ module fir_commit_check_formal #(
   wire f_fell_busy = !cc_busy && f_prev_busy;
   wire f_rose_busy = cc_busy && !f_prev_busy;
   wire [1:0] f_state = dut.cc_state;
+  wire f_in_check = f_state == CHECK;
+
+  // The walk in busy cycle c of CHECK: taps 0..c-1 selected (the next index c, back to 0
+  // once all N are), taps 0..c-2 added (the operand register holds tap c-1 while valid).
+  reg [F_CNT_W-1:0] f_added;
+  wire [F_CNT_W-1:0] f_next_idx = (f_cnt >= F_TAPS) ? {F_CNT_W{1'b0}} : f_cnt;
+
+  always @(*) begin
+    if (f_cnt == {F_CNT_W{1'b0}}) begin
+      f_added = {F_CNT_W{1'b0}};
+    end else if (f_cnt <= F_TAPS) begin
+      f_added = f_cnt - 1'b1;
+    end else begin
+      f_added = F_TAPS;
+    end
+  end
 
   always @(*) begin
     if (f_live) begin
@@ -180,15 +213,23 @@ module fir_commit_check_formal #(
       f_busy_state : assert (cc_busy == (f_state != IDLE));
       f_check_span : assert ((f_state == CHECK) == (cc_busy && f_cnt <= F_LAST_CHECK));
       f_swap_state : assert (cc_swap == (f_state == SWAP_PENDING && ctl_swap_ok));
-      // Walk lemmas (induction strengthening): in busy cycle c of CHECK the walk has
-      // selected taps 0..c-1 and added taps 0..c-2; outside CHECK it rests at zero.
-      if (f_state == CHECK) begin
-        f_walk_idx : assert (dut.cc_idx == ((f_cnt == 0 || f_cnt >= N) ? 0 : f_cnt));
-        f_walk_done : assert (dut.cc_select_done == (f_cnt >= N));
-        f_walk_valid : assert (dut.cc_tap_valid == (f_cnt != 0 && f_cnt <= N));
-        f_walk_sum_ok : assert (dut.cc_sum == f_walk_sum);
+      // Induction lemmas. The reference chain starts at zero, matches the full sum, and
+      // while busy it is the carried-over one.
+      f_ref_base : assert (f_ref_pre[0] == F_SUM_ZERO);
+      f_ref_exact : assert (f_ref_pre[N] == f_pre[N]);
+      if (cc_busy) begin
+        f_busy_locked : assert (f_locked);
+      end
+      // The walk: index in range; in CHECK index, done flag, tap valid, selected tap and
+      // partial sum follow the busy cycle; outside CHECK the walk rests at zero.
+      f_walk_idx_range : assert (dut.cc_idx < N);
+      if (f_in_check) begin
+        f_walk_idx : assert (dut.cc_idx == f_next_idx);
+        f_walk_done : assert (dut.cc_select_done == (f_cnt >= F_TAPS));
+        f_walk_valid : assert (dut.cc_tap_valid == (f_cnt != 0 && f_cnt <= F_TAPS));
+        f_walk_sum : assert (dut.cc_sum == f_ref_pre[f_added]);
         if (dut.cc_tap_valid) begin
-          f_walk_tap_ok : assert (dut.cc_tap == f_walk_tap);
+          f_walk_tap : assert (dut.cc_tap == f_tap[f_added]);
         end
       end else begin
         f_walk_rest :
