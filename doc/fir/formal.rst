@@ -15,8 +15,8 @@ logic, at OUTSTANDING = 1 as the core uses it among others. ``make formal``
 runs every task of every ``formal/common/*.sby`` and ``formal/fir/*.sby``
 into ``build/formal/<file>_<task>/``, writes ``build/formal/summary.txt`` and
 fails unless every task ends PASS: a failed, undecided (UNKNOWN), erroring or
-timed-out proof, or an unreached cover point, fails the target. The FIR
-tasks take about 80 s.
+timed-out proof, or an unreached cover point, fails the target. The whole
+target takes about two and a half minutes on two cores.
 
 Method
 ======

@@ -14,7 +14,7 @@ end) and nothing else. The documents of every block are listed in [doc/index.rst
 | `ogc` | `ogc_top` | per-channel offset and gain correction with an offset-calibration accumulator, one sample per cycle | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
 | `cic` | `cic_top` | Hogenauer CIC decimator, NCH channels, run-time decimation ratio, one-bit or multi-bit input | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
 | `bq` | `bq_top` | cascade of second-order IIR sections in direct form I on L time-shared MAC engines, stability check on commit | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
-| `lat` | `lat_top` | M-stage FIR lattice with programmable reflection coefficients on E stage engines | «TBD» |
+| `lat` | `lat_top` | M-stage FIR lattice with programmable reflection coefficients on E stage engines, the coefficient swap following the wavefront | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
 | `hbd` | | polyphase half-band decimator | not yet built |
 
 The shared cells are `dsp_reset_sync`, `dsp_skid_buf` and `dsp_axil_slave` in `rtl/common/`,
@@ -45,7 +45,7 @@ bash .ci/run                                   # installs the Python packages, t
 make lint test elab coverage formal mutants    # the test command
 ```
 
-Every target takes the blocks in turn (`fir ogc cic bq «TBD»` and the shared cells);
+Every target takes the blocks in turn (`fir ogc cic bq lat` and the shared cells);
 `make <target> BLOCK=<name>` restricts it to one block, `BLOCK=common` to the shared cells.
 
 - `make lint`: Verilator `--lint-only -Wall` and slang (warnings are errors) over each block's RTL
@@ -65,8 +65,9 @@ Every target takes the blocks in turn (`fir ogc cic bq «TBD»` and the shared c
   continuous assignments and generate alternatives are not measured.
 - `make formal`: SymbiYosys proves the key control properties of the shared skid buffer and AXI4-Lite
   slave and of the FIR core's commit check, stream control and register file
-  ([doc/fir/formal.rst](doc/fir/formal.rst)); every proved property is also a concurrent
-  assertion of a bound checker. Any task that does not end PASS fails.
+  ([doc/fir/formal.rst](doc/fir/formal.rst)), the commit check and the register file at the
+  delivered N = 32 as well as at small N; every proved property is also a concurrent assertion of
+  a bound checker. Any task that does not end PASS fails.
 - `make mutants`: the FIR core's 30 one-line RTL faults drawn once with `shuf`
   (`tests/fir/mutants/mutants.tsv`, deliberate test bugs), each applied to a copy of the tree and run
   against the test named for it; fails unless each is killed in simulation or is one of at most
@@ -112,11 +113,11 @@ one write and one read outstanding, as before: its register timing did not chang
 | latency, idle engine | P + K, K at most 8 | 15 at the defaults (K = 7), 16 at N = 33 L = 4, 8 at N = L = 4, 14 at L = 1 | `make test` (same test) |
 | SQNR against lfilter, three tap sets | within 1 dB of the reference document's expression | within 0.35 dB at every top-level parameter set | `make test` (tests/fir/top `test_sqnr_design_sets`, tests/fir/model) |
 | datapath toggles with s_axis idle | 0 | 0 over 200 idle cycles, every signal of the design | `make test` (tests/fir/top `test_zero_toggles_idle`) |
-| RTL line and branch coverage | 90 % | «TBD» | `make coverage` |
-| formal proofs | every task PASS | «TBD» | `make formal` |
-| mutants | every mutant killed, at most two waived | «TBD» | `make mutants` |
-| layout at 300 MHz on ASAP7, defaults | no negative slack at WC and BC, routed, no DRC | «TBD» | `make pnr` |
-| synthesised netlist from X in Icarus | every control output known through reset; one top-level test bit-exact | «TBD» | `make gate-sim` (part of `make pnr`) |
+| RTL line and branch coverage | 90 % | rtl/fir: 64/64 lines, 98/98 branches; rtl/common (from every block's simulations): 13/13 lines, 46/46 branches (100 %); no exclusion | `make coverage` |
+| formal proofs | every task PASS | 24 of 24 tasks PASS (the shared skid buffer and AXI4-Lite slave; the FIR commit check and register file at N = 32 and at small N, the stream control), each property also a concurrent assertion run in simulation | `make formal` |
+| mutants | every mutant killed, at most two waived | 29 killed, 1 waived (M05: the AR address register loads on ARVALID, functionally equivalent); five of the drawn lines now sit in the shared cells they moved to | `make mutants` |
+| layout at 300 MHz on ASAP7, defaults | no negative slack at WC and BC, routed, no DRC | worst setup slack +1446 ps (WC) and +1681 ps (BC), worst hold slack +48.9 ps (WC) and +10.8 ps (BC), every net routed, 0 DRC violations; 13,736 cells after synthesis, 1,813 um2 placed | `make pnr BLOCK=fir` |
+| synthesised netlist from X in Icarus | every control output known through reset; one top-level test bit-exact | both pass: readies rise on the third edge, the stream matches the model | `make gate-sim` (part of `make pnr`) |
 
 ## Companion blocks: measured figures
 
@@ -127,17 +128,22 @@ one write and one read outstanding, as before: its register timing did not chang
 | ogc | floorplan, WC setup slack at 300 MHz | not negative | +1586 ps at the defaults (8,658 cells, 1,043 um2), +1580 ps at NCH = 8 BIN = 24 BGAIN = 24 BOUT = 32 (18,367 cells, 2,243 um2) | `make floorplan BLOCK=ogc` |
 | cic | throughput, full load | one input sample per cycle | one per cycle at R = 2, a middle R and RMAX at every top-level set | `make test` (tests/cic/top) |
 | cic | latency | constant | 2*ORDER + 6 edges from the last sample of a decimating frame | `make test` (tests/cic/top) |
-| cic | floorplan, WC setup slack at 300 MHz | not negative | +1575 ps at the defaults (7,633 cells, 1,007 um2); «TBD» | `make floorplan BLOCK=cic` |
-| bq | cycles per output, full load | 5 * ceil(SECTIONS/L) | «TBD» | `make test` (tests/bq/top) |
+| cic | floorplan, WC setup slack at 300 MHz | not negative | +1575 ps at the defaults (7,633 cells, 1,007 um2), +1575 ps at ORDER = 6 RMAX = 4096 D = 2 BIN = 16 NCH = 8 BOUT = 32, BREG = 94 (102,781 cells, 13,343 um2) | `make floorplan BLOCK=cic` |
+| bq | cycles per output, full load | 5 * ceil(SECTIONS/L) | 5 * ceil(SECTIONS/L) at every SECTIONS measured at the five top-level sets, SECTIONS = 1 included | `make test` (tests/bq/top) |
+| bq | error power against sosfilt, butter, cheby1 and ellip | within the test plan's tolerance | within 0.15 dB of the prediction at every top-level set | `make test` (tests/bq/top) |
+| lat | cycles per output, full load | ceil(M/E) | one output per ceil(M/E) cycles on average (outputs leave in pairs unless samples arrive exactly ceil(M/E) apart) at the five top-level sets | `make test` (tests/lat/top) |
+| lat | latency | constant | 2M + 5 edges for samples at least ceil(M/E) cycles apart | `make test` (tests/lat/top) |
+| lat | error power against lfilter with the step-up taps | within 1 dB of the prediction | within 0.4 dB | `make test` (tests/lat/top) |
+| lat | floorplan, WC setup slack at 300 MHz | not negative | +1603 ps at the defaults (8,719 cells, 1,072 um2), +1257 ps at M = E = 32 BIN = 24 BK = 24 GUARD = 8 BOUT = 32 (386,709 cells, 45,145 um2) | `make floorplan BLOCK=lat` |
 | bq | latency | constant | 5 * SECTIONS + 8 | `make test` (tests/bq/top) |
-| bq | floorplan, WC setup slack at 300 MHz | not negative | «TBD» | `make floorplan BLOCK=bq` |
+| bq | floorplan, WC setup slack at 300 MHz | not negative | +1586 ps at the defaults (14,996 cells, 1,783 um2), +1408 ps at NSEC = L = 8 BIN = 24 BCOEFF = 24 BDATA = 32 BACC = 64 BOUT = 32 (90,253 cells, 10,746 um2) | `make floorplan BLOCK=bq` |
 
 ## Known issues
 
 Every feature not yet built, failing test, missed target and known weakness, one line each.
 
 - The polyphase half-band decimator (`hbd`) is not yet built.
-- `ogc`, `cic`, `bq`: coverage, formal proofs, mutants, the layout and the gate-level checks are
+- `ogc`, `cic`, `bq`, `lat`: coverage, formal proofs, mutants, the layout and the gate-level checks are
   not yet set up; `make coverage`, `formal`, `mutants` and `pnr` skip these blocks for that
   reason (their `BLK_SIGNOFF` in `rtl/BLK/BLK.mk` is empty).
 - FIR: stalls land only at pass indices 0..min(P-1, 3+T): `advance` falls only when a result
@@ -164,5 +170,14 @@ Every feature not yet built, failing test, missed target and known weakness, one
   slot of that section; no output depends on the other slots.
 - `cic`: `s_axis_tready` is the AND of three flops (input buffer room, run state, ENABLE) rather
   than a single flop; no input port reaches it.
+- `lat`: at full load with s_axis always valid, outputs leave in pairs (at the defaults 2 cycles
+  apart, then 14) at the average rate of one per ceil(M/E) cycles; they are evenly spaced only when
+  samples arrive exactly ceil(M/E) cycles apart, and the constant latency 2M + 5 holds for samples
+  at least that far apart.
+- `lat`: the floorplan timing runs cover the defaults and M = E = 32 at the widest widths; the
+  widest widths at E = 1 (a 32-way state multiplexer in front of each multiplier) were not timed.
+- The top-level testbenches of the companion blocks repeat parts of the FIR core's (AXI4-Lite
+  register routines, stream set-up, scoreboards); only the runner, the bench helpers and the
+  elaboration checks are shared so far (tests/lib/).
 - `cic`: the per-channel integrator and comb state is addressed by the registered channel index
   instead of rotating, so that an early TLAST can restart the channel count without dead cycles.
