@@ -85,7 +85,12 @@ Every target takes the blocks in turn (`fir ogc cic bq lat` and the shared cells
   (`make gate-sim`): a reset from X with every control output known and the readies rising on the
   third edge, and one program-and-stream test bit-exact against the model.
 
-CI time, measured with `bash .ci/run` on a clean clone with an empty HOME: «TBD».
+CI time, measured with `bash .ci/run` on a clean clone with an empty HOME, five blocks and the
+shared cells: 967 s (16 min) on 8 cores, of which `make test` 569 s (812 passed, 1 expected
+failure, see "Known issues"), `make formal` 150 s and `make mutants` 195 s; 2887 s (48 min) on
+two cores under `taskset -c 6,7`, measured on the tree before the last four N = 32 proof tasks
+(about 35 s more) were added. CI's hard limit is 120 minutes; the target is 30 minutes on 8
+cores and 100 minutes on two with all six blocks.
 
 ## FIR core release 1.0
 
