@@ -1,5 +1,5 @@
-"""Testbench helpers shared by every block: named seeds, clock, cycle watchdog, drive timing,
-two's-complement packing and the idle-toggle counter.
+"""Testbench helpers shared by every block: named seeds, the parameter set of the running
+simulation, clock, cycle watchdog, drive timing and the idle-toggle counter.
 
 Block-specific testbenches import from here instead of keeping their own copies.
 """
@@ -28,21 +28,6 @@ def named_rng(seed, set_name=""):
 def set_seed(set_name):
     """The simulator seed of a parameter set, derived from its name."""
     return zlib.crc32(set_name.encode()) & 0x7FFFFFFF
-
-
-def clog2(value):
-    return max(0, (value - 1).bit_length())
-
-
-def to_signed(value, bits):
-    """The two's-complement value of the low `bits` bits of `value`."""
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
-def to_unsigned(value, bits):
-    """`value` as a `bits`-bit two's-complement pattern."""
-    return value & ((1 << bits) - 1)
 
 
 def start_clock(clk, start_high=True):
