@@ -9,9 +9,11 @@ dovetail common cells: specification
 Overview
 ========
 
-Three cells in ``rtl/common/`` are shared by every block of the family. Each
-block instantiates them and names the files it uses in its ``BLK_rtl.f``;
-no block keeps a copy of its own.
+Six cells in ``rtl/common/`` are shared by the blocks of the family: the
+first three by every block, the last three by the folded FIR filters (the
+FIR core and the half-band decimator). Each block instantiates the ones it
+uses and names their files in its ``BLK_rtl.f``; no block keeps a copy of
+its own.
 
 =====================  =========================================================
 cell                   job
@@ -23,15 +25,25 @@ cell                   job
 ``dsp_axil_slave``     AXI4-Lite channel logic turned into a one-cycle register
                        port; the block's register file decodes, the slave never
                        knows the map
+``dsp_commit_check``   dynamic-range check of a shadow coefficient set: walks the
+                       words one a cycle, accepts S < 2^BOUND_LOG2, then waits
+                       for the block's swap point
+``dsp_coeff_bank``     active coefficient bank, copied from the shadow in one
+                       cycle on a swap; L read ports selected by the pass index
+``dsp_final_add``      adder tree over NIN sums, round half up by Qout, saturate
+                       to BOUT bits, clamp flag
 =====================  =========================================================
 
 Conventions: one clock ``clk``, active-low asynchronous reset ``rst_n``
 (the block's internal reset, already synchronised) except for
 ``dsp_reset_sync``, which makes it. Control state is reset; datapath
-registers carry no reset (the slave's RDATA excepted, which resets to 0) and
-load only with valid data, so with the ports idle no register of a cell
-toggles. No output depends combinationally on an
-input.
+registers carry no reset (the slave's RDATA excepted, which resets to 0, and
+the coefficient bank's active set, which resets to zero taps and the Qout
+reset value) and load only with valid data, so with the ports idle no
+register of a cell toggles. No output depends combinationally on an input,
+except where a cell's table says so: ``swap`` of ``dsp_commit_check``
+(SWAP_PENDING and ``swap_ok``) and ``taps_s1`` of ``dsp_coeff_bank`` (a
+multiplexer on ``pass_idx_s1``, which the block drives from a register).
 
 dsp_reset_sync
 ==============
@@ -272,6 +284,238 @@ SLVERR), write-one-to-clear sticky bits and range checks, all decoded from
 keeps the register timing of its specification; new blocks use
 the default.
 
+dsp_commit_check
+================
+
+``dsp_commit_check #(NWORDS = 32, WORD_W = 12, WEIGHT_LOG2 = 0, FIXED_EN = 0, FIXED_LOG2 = 0, BOUND_LOG2 = 16)``
+
+The dynamic-range check of a shadow coefficient set before it is swapped in.
+The defaults are the FIR core's set.
+
+===========  =======  ========================================================
+parameter    default  meaning
+===========  =======  ========================================================
+NWORDS       32       words walked (the shadow taps); 2 or more
+WORD_W       12       word width, signed; 2 or more
+WEIGHT_LOG2  0        each abs(w_i) counts 2^WEIGHT_LOG2 times; 0 or more
+FIXED_EN     0        1 adds the fixed term 2^FIXED_LOG2 to S; 0 or 1
+FIXED_LOG2   0        log2 of the fixed term; 0 .. SW-1 when FIXED_EN = 1
+BOUND_LOG2   16       a set is accepted if and only if S < 2^BOUND_LOG2; 1 or
+                      more
+===========  =======  ========================================================
+
+SW = WORD_W + WEIGHT_LOG2 + ceil(log2 NWORDS) + FIXED_EN is the width of
+the unsigned sum register, which cannot wrap: NWORDS magnitudes of at most
+2^(WORD_W-1), scaled by 2^WEIGHT_LOG2, stay below
+2^(WORD_W+WEIGHT_LOG2+ceil(log2 NWORDS)-1), and the fixed term takes one bit
+more. An illegal value stops elaboration with the missing module
+``dsp_illegal_nwords_below_2``, ``dsp_illegal_word_w_below_2``,
+``dsp_illegal_weight_log2_negative``, ``dsp_illegal_fixed_en_not_0_or_1``,
+``dsp_illegal_fixed_log2_out_of_range`` or ``dsp_illegal_bound_log2_below_1``.
+
+==============  ====  ==============  ============================================
+port            dir   width           notes
+==============  ====  ==============  ============================================
+clk             in    1
+rst_n           in    1
+commit_start    in    1               one-cycle pulse; taken only in IDLE
+shadow_words    in    NWORDS*WORD_W   word i at bits [i*WORD_W +: WORD_W]
+swap_ok         in    1               the block's swap point (between outputs)
+busy            out   1               from flops: state is not IDLE
+rejected        out   1               from a flop: the last completed check
+                                      rejected its set
+swap            out   1               SWAP_PENDING and swap_ok: the cycle whose
+                                      edge copies the shadow into the active bank
+==============  ====  ==============  ============================================
+
+.. math::
+
+   S = \mathrm{FIXED\_EN} \cdot 2^{FIXED\_LOG2} + 2^{WEIGHT\_LOG2} \sum_{i=0}^{NWORDS-1} |w_i|
+
+::
+
+          reset
+            |
+            v
+   +------> IDLE ----- commit_start -----------------------> CHECK
+   |         ^                                              |  walk w_0..w_(NWORDS-1),
+   |         |                                              |  one word a cycle,
+   |         +---- S >= 2^BOUND_LOG2: rejected = 1 ---------+  S
+   |                                                        |
+   |                                                        | S < 2^BOUND_LOG2
+   |                                                        v
+   +---- swap_ok (swap high): rejected = 0 ------------ SWAP_PENDING
+
+* The walk has two stages: a cycle selects word c into the operand register
+  (an NWORDS-to-1 multiplexer on the registered index), the next adds
+  2^WEIGHT_LOG2 * abs(w_c) into the sum (for a negative word the ones'
+  complement and the sign as carry-in, both shifted by the weight: one adder).
+  The sum starts at the fixed term, a constant, so the term costs no adder.
+  CHECK lasts NWORDS+2 cycles: words are selected in busy cycles
+  0..NWORDS-1, added in cycles 1..NWORDS, and S is compared with the bound in
+  cycle NWORDS+1, on the registered sum (a power-of-two bound is an OR over
+  the sum's top bits).
+* A rejected set leaves busy low and rejected high after the edge ending
+  CHECK. An accepted set goes to SWAP_PENDING and waits for swap_ok; swap is
+  high exactly in the one cycle of SWAP_PENDING with swap_ok high, and the
+  edge ending it returns to IDLE with rejected low. rejected keeps its value
+  while a new check runs.
+* A commit_start outside IDLE is ignored. Usage rule, asserted by the
+  checker: shadow_words hold from the commit_start cycle until the first
+  cycle after busy falls (a block's register file locks its shadow bank under
+  busy or a commit start, as the FIR core's does).
+* Reset returns the cell to IDLE with rejected low and the walk at rest
+  (index 0, sum at the fixed term); nothing of an earlier walk is kept.
+
+NWORDS = 4, a set accepted and swapped as soon as it can be (commit_start
+high in cycle 0, swap_ok high throughout)::
+
+   cycle           0    1    2    3    4    5    6    7    8
+   commit_start  ~~~~~________________________________________
+   state         |IDLE| CHECK                       |PEND|IDLE|
+   select        |    | w0 | w1 | w2 | w3 |    |    |    |    |
+   add           |    |    | w0 | w1 | w2 | w3 |    |    |    |
+   compare       |    |    |    |    |    |    | S  |    |    |
+   busy          _____~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~_____
+   swap          ___________________________________~~~~~_____
+
+A rejected set leaves CHECK for IDLE at edge 7 instead: busy low and
+rejected high in cycle 7.
+
+Users: the FIR core sets NWORDS = N, WORD_W = BCOEFF, BOUND_LOG2 = BACC - BIN
+(S = sum abs(b_i)); the half-band decimator NWORDS = K, WORD_W = BCOEFF,
+WEIGHT_LOG2 = 1, FIXED_EN = 1, FIXED_LOG2 = BCOEFF - 2, BOUND_LOG2 = BACC - BIN
+(each unique tap counts twice, the centre tap 1/2 is the fixed term).
+
+dsp_coeff_bank
+==============
+
+``dsp_coeff_bank #(NTAPS = 32, BCOEFF = 12, QW = 5, QOUT_RST = 7, L = 4)``
+
+The active coefficient set of a folded filter and its per-pass read ports.
+The defaults are the FIR core's set.
+
+=========  =======  ==========================================================
+parameter  default  meaning
+=========  =======  ==========================================================
+NTAPS      32       taps in the bank
+BCOEFF     12       tap width, signed
+QW         5        Qout width
+QOUT_RST   7        Qout after reset; 0 .. 2^QW - 1
+L          4        read ports (lanes); 1 .. NTAPS
+=========  =======  ==========================================================
+
+P = ceil(NTAPS/L) passes read the bank; PW = ceil(log2 P), 1 when P = 1. An
+illegal value stops elaboration with the missing module
+``dsp_illegal_l_out_of_range`` or ``dsp_illegal_qout_rst_out_of_range``.
+
+=============  ====  ============  ================================================
+port           dir   width         notes
+=============  ====  ============  ================================================
+clk            in    1
+rst_n          in    1
+shadow_taps    in    NTAPS*BCOEFF  tap i at bits [i*BCOEFF +: BCOEFF]
+shadow_qout    in    QW
+swap           in    1             the commit check's swap
+pass_idx_s1    in    PW            the pass whose taps are fetched, from a
+                                   register of the block
+taps_s1        out   L*BCOEFF      lane j: tap pass_idx_s1*L + j, zero where
+                                   that is NTAPS or more
+qout           out   QW            from flops: the active Qout
+=============  ====  ============  ================================================
+
+* Reset clears the active taps to zero and sets qout to QOUT_RST. An edge
+  with swap high copies all NTAPS shadow taps and the shadow Qout at once;
+  otherwise the bank holds, so it toggles once per accepted commit.
+* The read is combinational: each lane's multiplexer over its 2^PW candidate
+  taps (p*L + j, a constant per input, or zero where that is NTAPS or more)
+  takes its select from pass_idx_s1. Lanes past the last tap in the last pass
+  and pass indices of P and above read zero.
+
+NTAPS = 5, L = 3 (P = 2)::
+
+   pass_idx_s1   0    1
+   lane 0        t0   t3
+   lane 1        t1   t4
+   lane 2        t2   0
+
+Users: the FIR core sets NTAPS = N, QW = ceil(log2 BACC), QOUT_RST = its Qout
+reset value and its L; the half-band decimator NTAPS = K (the unique taps).
+
+dsp_final_add
+=============
+
+``dsp_final_add #(NIN = 4, BACC = 24, BOUT = 12)``
+
+The adder tree over the lane sums of a folded filter, the rounding shift by
+the output's Qout and the saturation to the output width. The defaults are
+the FIR core's set.
+
+=========  =======  ==========================================================
+parameter  default  meaning
+=========  =======  ==========================================================
+NIN        4        sums added; 1 .. 64
+BACC       24       sum width, signed
+BOUT       12       output width, signed; 2 .. BACC
+=========  =======  ==========================================================
+
+T = ceil(log4 NIN) tree stages (0 for NIN = 1), QW = ceil(log2 BACC),
+MW = 8*ceil(BOUT/8). An illegal value stops elaboration with the missing
+module ``dsp_illegal_nin_out_of_range`` or ``dsp_illegal_bout_out_of_range``.
+
+=======  ===  ====  =====  ======
+NIN      1    2..4  5..16  17..64
+T        0    1     2      3
+=======  ===  ====  =====  ======
+
+==========  ====  ========  ===============================================
+port        dir   width     notes
+==========  ====  ========  ===============================================
+clk         in    1
+rst_n       in    1
+advance     in    1         every stage moves on an edge with advance high
+                            and holds otherwise
+sum_valid   in    1         the sums hold a complete output
+sum_qout    in    QW        Qout of that output
+sums        in    NIN*BACC  sum i at bits [i*BACC +: BACC]
+res_valid   out   1         from a flop
+res_data    out   MW        from flops: the rounded, saturated result,
+                            sign-extended from BOUT bits
+res_sat     out   1         from a flop: the result was clamped
+==========  ====  ========  ===============================================
+
+* Tree stage t (t = 1..T) takes the ceil(NIN/4^(t-1)) values of the stage
+  before (the NIN sums for t = 1) in consecutive groups of four, values
+  4g..4g+3, and adds each group as (v_4g + v_4g+1) + (v_4g+2 + v_4g+3): two
+  BACC-wide adder levels per stage. A short last group adds what it has
+  ((a + b) + c, a + b, or passes a single value on). The last stage holds the
+  complete sum. NIN = 6: stage 1 gives (s0 + s1) + (s2 + s3) and s4 + s5,
+  stage 2 their sum; NIN = 17: stage 1 four groups of four and s16 alone,
+  stage 2 (p0 + p1) + (p2 + p3) and p4, stage 3 their sum.
+* The adds carry no extension: the block guarantees that every partial sum
+  (a sum over a subset of its taps) fits in BACC bits, which its commit check
+  does.
+* Round stage: (sum + 2^(Qout-1)) >>> Qout in BACC+1 bits, which is round
+  half up and cannot wrap, the plain sum for Qout = 0; then saturation to
+  [-2^(BOUT-1), 2^(BOUT-1)-1]. res_sat is 1 when the rounded value lay
+  outside that range. Qout at most BACC-1 is the block's range check.
+* Each stage's valid bit resets and loads on advance; its sum and Qout load
+  on advance with its input valid, so with no valid sum no data register
+  toggles. Sums valid after edge e reach res_valid after edge e+T+1 with
+  advance high throughout; a low advance delays every stage by one edge.
+
+NIN = 4 (T = 1), advance high; token A valid after edge 1, B after edge 2::
+
+   cycle          0    1    2    3    4
+   sum_valid    _____~~~~~~~~~~_________
+   sums         |    | A  | B  |    |
+   stage 1      |    |    | A  | B  |
+   res_valid    _______________~~~~~~~~~~
+   res_data     |    |    |    | yA | yB |
+
+Users: the FIR core sets NIN = L (its L lane sums); the half-band decimator
+NIN = L+1 (the lane sums and the centre term).
+
 Checkers
 ========
 
@@ -321,6 +565,24 @@ dsp_axil_slave_chk    dsp_axil_chk on the AXI port with the cell's OUTSTANDING;
                       (RVALID) rises only on the edge after a strobe, with
                       BRESP (RRESP) from the error flag and RDATA from the read
                       data; idle at release
+dsp_commit_check_chk  busy from the commit start to the swap or the rejection;
+                      CHECK exactly NWORDS+2 cycles; the verdict equals
+                      S < 2^BOUND_LOG2 recomputed from the words; swap only in
+                      SWAP_PENDING with swap_ok, idle after it; rejected changes
+                      only when busy falls, set by a rejection, cleared by a
+                      swap; a commit start while busy ignored; the usage rule
+                      (words held while busy or on a commit start); the walk
+                      registers (index, done, word valid, operand, partial sum)
+                      against prefix values of S, as the formal lemmas
+dsp_coeff_bank_chk    lane taps equal a reference active bank (reset to zero
+                      taps and QOUT_RST, loaded only on a swap) at the pass
+                      index, zero from NTAPS on; qout the active Qout; both hold
+                      without a swap
+dsp_final_add_chk     res_valid is sum_valid T+1 advancing edges earlier;
+                      res_data the rounded, saturated, sign-extended sum and
+                      res_sat the clamp of the same token; everything holds
+                      while advance is low; the result registers load only for
+                      a valid tree output; no result valid at release
 ====================  ===========================================================
 
 Formal proofs
@@ -344,6 +606,12 @@ dsp_skid_buf       WIDTH = 8 (w8_kind)                             k-induction, 
 dsp_axil_slave     OUTSTANDING = 2 (o2_pdr), 1 (o1_pdr), ADDR_W    abc pdr, 6
                    = 12
 =================  ==============================================  ================
+
+``dsp_commit_check`` is proved at the FIR core's mapping by the core's
+harness (``formal/fir/fir_commit_check.sby``, "dovetail-fir: formal proofs"),
+by k-induction at N = 4, 5, 8 and 32 with cover tasks; its properties are the
+assertions of ``dsp_commit_check_chk``, which checks every mapping in
+simulation.
 
 The cover tasks (``w8_cover``; ``o2_cover``, ``o1_cover``, smtbmc, bounded)
 reach a full buffer, a push and pop with one entry, a pop when full and a

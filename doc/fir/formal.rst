@@ -7,7 +7,8 @@ dovetail-fir: formal proofs
    :depth: 1
 
 SymbiYosys proves the key control properties of three units, without a bound:
-the commit check, the stream control and the AXI4-Lite register map. The
+the commit check (the shared cell ``dsp_commit_check`` at the core's mapping),
+the stream control and the AXI4-Lite register map. The
 shared cells the core is built on have their own proofs in ``formal/common/``
 ("dovetail common cells: specification", section "Formal proofs"): the
 two-entry skid buffer (both stream buffers) and the AXI4-Lite slave's channel
@@ -22,7 +23,10 @@ Method
 ======
 
 Each unit has one harness, ``formal/fir/<unit>_formal.sv``, that instantiates
-it, leaves its inputs free apart from the assumptions below, and rebuilds what
+it (``fir_commit_check_formal.sv`` instantiates ``dsp_commit_check`` with
+NWORDS = N, WORD_W = BCOEFF, BOUND_LOG2 = BACC - BIN, no weight and no fixed
+term, as fir_top does, and keeps the core's six parameters for its tasks),
+leaves its inputs free apart from the assumptions below, and rebuilds what
 the unit's checker rebuilds (the busy-cycle count, the reference lane
 pipeline, the reference shadow registers). Every property is an
 immediate assertion in an ``always @(*)`` block, guarded by ``if``; ``$past``
@@ -82,10 +86,12 @@ Only what another unit guarantees, and each of those is itself proved or
 checked:
 
 * commit check: a commit start only while not busy (the register file's
-  ``f_commit_not_busy``, and ``a_start_when_idle`` in simulation); the shadow
+  ``f_commit_not_busy``, and ``a_commit_not_busy`` of ``fir_axil_regs_chk`` in
+  simulation; the cell ignores a start while busy, which
+  ``dsp_commit_check_chk`` checks against its busy-cycle count); the shadow
   taps stable on the edge after a cycle with busy or a commit start (the
   register file's ``f_shadow_locked``, and ``a_shadow_locked`` of
-  ``fir_commit_check_chk`` in simulation);
+  ``dsp_commit_check_chk`` in simulation);
 * register map: busy rises only on the cycle after a commit start (the
   commit check's ``f_busy_from_start``). The AXI4-Lite master is free: no
   protocol rule of the master side is assumed; the harness reads the
@@ -103,8 +109,8 @@ Properties and their checker assertions
 Each formal property ``f_x`` is the same condition as the concurrent
 assertion in the checker that every Verilator test runs.
 
-fir_commit_check (``fir_commit_check_chk``)
--------------------------------------------
+Commit check: dsp_commit_check at the core's mapping (``dsp_commit_check_chk``)
+-------------------------------------------------------------------------------
 
 =======================  ===================  ===========================================
 formal                   checker              property
@@ -132,7 +138,7 @@ f_check_span             a_check_span         CHECK exactly in busy cycles 0..N+
 f_swap_state             a_swap_state         swap == SWAP_PENDING and swap_ok
 =======================  ===================  ===========================================
 
-The checker sees the state through its bind, decoded with the unit's own
+The checker sees the state through its bind, decoded with the cell's own
 named states (``cc_in_idle``, ``cc_in_check``, ``cc_in_pending``), and the
 walk registers (``cc_idx``, ``cc_select_done``, ``cc_tap_valid``, ``cc_tap``,
 ``cc_sum``).
@@ -151,7 +157,9 @@ about 17 s.
 ==========================  ==========================  ========================================
 formal                      checker                     lemma
 ==========================  ==========================  ========================================
-f_ref_base                  a_ref_base                  reference prefix sum 0 is zero
+f_ref_base                  a_ref_base                  reference prefix sum 0 is zero (the
+                                                        checker: the cell's fixed term, none
+                                                        at the core's mapping)
 g_ref_step[j].f_ref_step    g_ref_step[j].a_ref_step    reference sum j+1 == sum j + abs(b_j)
                                                         of the current taps, j = 0..N-1
 f_ref_exact                 a_ref_exact                 reference sum N == sum abs(b_i) of the
@@ -286,7 +294,7 @@ checkers assert as well:
   commit check's properties (in busy cycle c of CHECK the walk has selected
   taps 0..c-1 and added taps 0..c-2, against prefix sums of abs(b_i) carried
   over while the shadow is locked; outside CHECK it rests at zero), each also
-  an ``a_x`` of ``fir_commit_check_chk``;
+  an ``a_x`` of ``dsp_commit_check_chk``;
 * ``fir_axil_regs_formal``: the state invariants listed with the register
   map's properties (the lock, the commit start's response, the slave's
   holding, strobe and response registers), each also an ``a_x`` of

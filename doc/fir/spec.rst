@@ -26,17 +26,17 @@ saturated to BOUT bits. One clock, ``aclk``; one active-low reset, ``aresetn``.
 
 ::
 
-   s_axil ==> fir_axil_regs --commit start, shadow taps, shadow Qout--> fir_commit_check
+   s_axil ==> fir_axil_regs --commit start, shadow taps, shadow Qout--> dsp_commit_check
                STATUS COMMIT  <----------------- busy, rejected ----------   | swap
                QOUT COEFF[N]                                                  v
-   s_axis ==> fir_stream_ctl --pass index---------------------------> fir_coeff_bank
+   s_axis ==> fir_stream_ctl --pass index---------------------------> dsp_coeff_bank
                input buffer,   <-- Qout of the active set -----------   | L taps
                sequencer,      --swap_ok (output boundary)--> commit_check
                addresses,      |                                         v
                advance         +--write, L read addresses--> fir_sample_buf --L samples--> fir_lane x L
                                +--lane load enables, token --------------------------------^   |
                                                                                     L sums    v
-   m_axis <== dsp_skid_buf (output buffer) <==== fir_final_add (adder tree, round, saturate)
+   m_axis <== dsp_skid_buf (output buffer) <==== dsp_final_add (adder tree, round, saturate)
 
 Parameters
 ==========
@@ -328,7 +328,7 @@ fetch         L samples, L taps into operands    lane operands: advance and lane
 multiply      L products                         products: advance and lane enabled      _s3
 accumulate    first pass loads, later add;       accumulators: advance and lane          _s4
               disabled lanes hold                enabled
-tree          adder tree, at most two BACC-wide  tree registers: advance and sum valid   _s5,_s6
+tree          adder tree, at most two BACC-wide  tree registers: advance and sum valid   _t
               adds per stage
 round         round and saturate                 result: advance and tree valid          _rnd
 output        2-entry m_axis buffer              entry data: on a push, or when a pop    --
@@ -403,8 +403,9 @@ Commit check and swap
    |                                                        v
    +---- swap at an output boundary: REJECTED = 0 ---- SWAP_PENDING
 
-The walk sums abs(b_i) of the shadow taps in an unsigned register of
-BCOEFF + ceil(log2 N) bits that cannot wrap; abs(-2^(BCOEFF-1)) is
+The walk (``dsp_commit_check`` at the core's mapping) sums abs(b_i) of the
+shadow taps in an unsigned register of BCOEFF + ceil(log2 N) bits that cannot
+wrap; abs(-2^(BCOEFF-1)) is
 2^(BCOEFF-1). The set is accepted if and only if
 2^(BIN-1) * sum <= 2^(BACC-1) - 1, which for integers is
 
@@ -463,15 +464,19 @@ handshake offered earlier is simply not taken.
 Units and their interfaces
 ==========================
 
-Each unit is one module in ``rtl/fir/``. The units that take the core
+Each unit is one module in ``rtl/fir/`` or, for the roles the FIR core shares
+with other blocks, a cell of ``rtl/common/``. The units that take the core
 parameters take all six (N, BIN, BCOEFF, BACC, BOUT, L) and include
 ``fir_params.vh``; flat vectors hold lane j (or tap i) at bits
 ``[j*W +: W]``. Names are prefixed by the driving unit: ``regs_``, ``cc_``,
 ``bank_``, ``ctl_``, ``sbuf_``, ``lane_``, ``fa_``, ``outbuf_``, and ``slv_``
 for the register port of the AXI4-Lite slave inside fir_axil_regs.
 
-Three shared cells of ``rtl/common/``, specified in "dovetail common cells:
-specification", complete the core; ``fir_rtl.f`` lists them:
+Six shared cells of ``rtl/common/``, specified in "dovetail common cells:
+specification", complete the core; ``fir_rtl.f`` lists them. Three of them,
+at the parameters fir_top sets, are the core's commit check, active bank and
+final adder; their ports carry the nets named here (the cell's own port names
+in parentheses):
 
 dsp_reset_sync
    ``clk``, ``arst_n`` in, ``rst_n_sync`` out. Two flops, asynchronous
@@ -499,6 +504,36 @@ dsp_axil_slave #(ADDR_W = 12, OUTSTANDING = 1)
    previous response handshake, which is the register timing given under
    "Register map".
 
+dsp_commit_check #(NWORDS = N, WORD_W = BCOEFF, WEIGHT_LOG2 = 0, FIXED_EN = 0, FIXED_LOG2 = 0, BOUND_LOG2 = BACC - BIN)
+   The commit check (``u_commit_check`` in fir_top), S = sum abs(b_i):
+   ``regs_commit_start`` (``commit_start``), ``regs_shadow_taps``
+   (``shadow_words``), ``ctl_swap_ok`` (``swap_ok``) in; ``cc_busy``
+   (``busy``: state is not IDLE), ``cc_rejected`` (``rejected``), ``cc_swap``
+   (``swap``) out. ``cc_swap`` is high in the one cycle whose edge copies the
+   shadow into the active bank: ``SWAP_PENDING && ctl_swap_ok``.
+
+dsp_coeff_bank #(NTAPS = N, BCOEFF, QW, QOUT_RST = Qout reset, L)
+   The active bank (``u_coeff_bank``): ``regs_shadow_taps`` (``shadow_taps``),
+   ``regs_shadow_qout`` (``shadow_qout``), ``cc_swap`` (``swap``),
+   ``ctl_pass_idx_s1`` (``pass_idx_s1``) in; ``bank_taps_s1[L*BCOEFF]``
+   (``taps_s1``: lane j gets tap pass*L+j, zero where that is N or more) and
+   ``bank_qout[QW]`` (``qout``) out. The read is a multiplexer on the
+   registered pass index.
+
+dsp_final_add #(NIN = L, BACC, BOUT)
+   The final adder (``u_final_add``): ``ctl_advance`` (``advance``),
+   ``ctl_sum_valid_s4`` (``sum_valid``), ``ctl_sum_qout_s4`` (``sum_qout``),
+   ``lane_acc_s4[L*BACC]`` (``sums``) in; ``fa_res_valid`` (``res_valid``) and
+   ``fa_res_data[MW]`` (``res_data``, sign-extended) out, both from flops. T
+   tree stages (registers ``g_stage[t].fa_sum_t``, t = 1..T); stage t adds
+   consecutive groups of four sums, 4g..4g+3, as (s_4g + s_4g+1) +
+   (s_4g+2 + s_4g+3), a short last group adding what it has; then the round
+   stage.
+   ``fa_res_valid`` loads on advance: lane sums valid after edge e reach
+   ``fa_res_valid`` after edge e+T+1 (with advance high throughout). The
+   cell's clamp flag ``res_sat`` is left unread (``unused_fa_res_sat``): the
+   core has no saturation status bit.
+
 fir_axil_regs
    The AXI4-Lite slave ports, ``cc_busy`` and ``cc_rejected`` in;
    ``regs_commit_start`` (one-cycle pulse from a flop; it rises on the edge
@@ -508,18 +543,6 @@ fir_axil_regs
    lock and the QOUT range check answer the slave's strobes. STATUS.BUSY reads
    ``cc_busy | regs_commit_start``; the shadow is locked under the same
    condition, so a write strobed while it holds is answered SLVERR.
-
-fir_commit_check
-   ``regs_commit_start``, ``regs_shadow_taps``, ``ctl_swap_ok`` in;
-   ``cc_busy`` (state is not IDLE), ``cc_rejected``, ``cc_swap`` out.
-   ``cc_swap`` is high in the one cycle whose edge copies the shadow into the
-   active bank: ``SWAP_PENDING && ctl_swap_ok``.
-
-fir_coeff_bank
-   ``regs_shadow_taps``, ``regs_shadow_qout``, ``cc_swap``,
-   ``ctl_pass_idx_s1`` in; ``bank_taps_s1[L*BCOEFF]`` (lane j gets tap
-   pass*L+j, zero where that is N or more) and ``bank_qout[QW]`` out. The read
-   is a multiplexer on the registered pass index.
 
 fir_stream_ctl
    s_axis ports, ``outbuf_ready`` (the output buffer's ``in_ready``),
@@ -548,16 +571,6 @@ fir_lane
    ``ctl_acc_first_s3`` in; ``lane_acc_s4[BACC]`` out. Registers
    ``lane_x_s2``, ``lane_b_s2``, ``lane_prod_s3``, ``lane_acc_s4``; no
    reset, no control state.
-
-fir_final_add
-   ``ctl_advance``, ``ctl_sum_valid_s4``, ``ctl_sum_qout_s4``,
-   ``lane_acc_s4[L*BACC]`` in; ``fa_res_valid`` and ``fa_res_data[MW]``
-   (sign-extended) out, both from flops. T tree stages; stage t adds
-   consecutive groups of four sums, 4g..4g+3, as (s_4g + s_4g+1) +
-   (s_4g+2 + s_4g+3), a short last group adding what it has; then the round
-   stage.
-   ``fa_res_valid`` loads on advance: lane sums valid after edge e reach
-   ``fa_res_valid`` after edge e+T+1 (with advance high throughout).
 
 Observation points
 ------------------
@@ -598,10 +611,13 @@ fir_axil_regs_chk      every write strobe answered SLVERR exactly for STATUS,
                        equal a model of the accepted writes, change only by a
                        write strobe and never while BUSY; commit start on the edge
                        after an accepted COMMIT.START write, only when not BUSY
-fir_commit_check_chk   swap only while SWAP_PENDING and ctl_swap_ok; busy while a
-                       check or a swap is pending; rejected is set only at the end
-                       of a check and cleared only on a swap
-fir_coeff_bank_chk     active taps and Qout change only on a swap
+dsp_commit_check_chk   swap only while SWAP_PENDING and ctl_swap_ok; busy while a
+(u_commit_check)       check or a swap is pending; the verdict is sum abs(b_i) <
+                       2^(BACC-BIN); rejected is set only at the end of a check
+                       and cleared only on a swap; the walk registers cycle by
+                       cycle
+dsp_coeff_bank_chk     lane taps are the active bank's at the pass index; active
+(u_coeff_bank)         taps and Qout change only on a swap
 fir_stream_ctl_chk     next pass and issued pass index below P; lane mask all ones
                        except the last pass, which enables exactly lanes 0..R-1;
                        swap_ok only with advance at next pass 0; sample write only
@@ -609,7 +625,9 @@ fir_stream_ctl_chk     next pass and issued pass index below P; lane mask all on
 fir_sample_buf_chk     the array changes only on a write
 fir_lane_chk           operands, product and accumulator hold when their enable is
                        low
-fir_final_add_chk      result and valid hold while advance is low
+dsp_final_add_chk      result, clamp flag and valid hold while advance is low; the
+(u_final_add)          result is the rounded, saturated sum of the lane sums, T+1
+                       advancing edges after them
 dsp_skid_buf_chk       never more than two entries; no push when not ready; output
 (both buffers)         data the oldest entry, stable while stalled
 dsp_reset_sync_chk     internal reset low while aresetn is low; released only on

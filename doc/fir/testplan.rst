@@ -8,7 +8,8 @@ dovetail-fir: test plan
 
 Every test is self-checking and runs under ``make test``
 (``pytest -q tests/fir``). Simulations use Verilator with the bound
-checkers of ``rtl/fir/checkers/`` and ``--assert`` on, start from random
+checkers of ``rtl/fir/checkers/`` and of the shared cells in
+``rtl/common/checkers/`` and ``--assert`` on, start from random
 register values (``+verilator+rand+reset+2``), use fixed named seeds, and
 carry a cycle watchdog. Expected values come from the bit-true model in
 ``tests/fir/model/fir_model.py``, written from the specification.
@@ -33,23 +34,31 @@ Elaboration tests
 Unit tests
 ==========
 
-One file per unit in ``tests/fir/unit/``:
+One file per unit in ``tests/fir/unit/`` (two for the commit check):
 
-=============================  ==================================================
-file                           unit
-=============================  ==================================================
-``test_fir_axil_regs.py``      AXI4-Lite register file, error responses, lock
-``test_fir_commit_check.py``   sum of abs(b) walk, accept/reject, swap
-``test_fir_coeff_bank.py``     active bank, swap copy, per-pass tap read
-``test_fir_stream_ctl.py``     input buffer, pass sequencer, addresses, advance
-``test_fir_sample_buf.py``     circular sample buffer
-``test_fir_lane.py``           one MAC lane
-``test_fir_final_add.py``      adder tree, round and saturate
-=============================  ==================================================
+==========================================  ==================================================
+file                                        unit
+==========================================  ==================================================
+``test_fir_axil_regs.py``                   AXI4-Lite register file, error responses, lock
+``test_fir_commit_check.py``                commit check (``dsp_commit_check`` at the core's
+                                            mapping): sum of abs(b) walk, accept/reject, swap
+``test_fir_commit_check_after_reset.py``    commit check: the first check after every kind of
+                                            reset decides on its own taps
+``test_fir_coeff_bank.py``                  active bank (``dsp_coeff_bank`` at the core's
+                                            mapping): swap copy, per-pass tap read
+``test_fir_stream_ctl.py``                  input buffer, pass sequencer, addresses, advance
+``test_fir_sample_buf.py``                  circular sample buffer
+``test_fir_lane.py``                        one MAC lane
+``test_fir_final_add.py``                   final adder (``dsp_final_add`` at NIN = L): adder
+                                            tree, round and saturate
+==========================================  ==================================================
 
 The reset synchroniser, the two-entry stream buffer and the AXI4-Lite channel logic are the
 shared cells ``dsp_reset_sync``, ``dsp_skid_buf`` and ``dsp_axil_slave``; their unit tests are in
-``tests/common/``.
+``tests/common/``. The commit check, the active bank and the final adder are the shared cells
+``dsp_commit_check``, ``dsp_coeff_bank`` and ``dsp_final_add``: the FIR unit tests above build each
+cell at the parameters fir_top gives it, against the core's model, and ``tests/common/`` holds the
+cells' own tests.
 
 Top-level tests
 ===============

@@ -1,8 +1,10 @@
-// Formal harness of fir_commit_check: the busy span and its N+2-cycle walk, the verdict
-// against sum |b_i| < 2^(BACC-BIN), the swap only at an output boundary, REJECTED updates.
-// The inputs follow the register file's guarantees: a commit start only while not busy, and
-// the shadow taps stable while locked (busy or start). Each assertion mirrors one in
-// fir_commit_check_chk; the state-level ones and the walk lemmas read the unit's registers.
+// Formal harness of the FIR core's commit check, dsp_commit_check at the core's mapping
+// (NWORDS = N, WORD_W = BCOEFF, BOUND_LOG2 = BACC - BIN, no weight, no fixed term): the busy
+// span and its N+2-cycle walk, the verdict against sum |b_i| < 2^(BACC-BIN), the swap only at
+// an output boundary, REJECTED updates. The inputs follow the register file's guarantees: a
+// commit start only while not busy, and the shadow taps stable while locked (busy or start).
+// Each assertion mirrors one in dsp_commit_check_chk; the state-level ones and the walk lemmas
+// read the cell's registers.
 module fir_commit_check_formal #(
     parameter N      = 4,   // taps
     parameter BIN    = 8,   // input sample width, signed
@@ -32,22 +34,23 @@ module fir_commit_check_formal #(
   wire cc_rejected;
   wire cc_swap;
 
-  fir_commit_check #(
-      .N     (N),
-      .BIN   (BIN),
-      .BCOEFF(BCOEFF),
-      .BACC  (BACC),
-      .BOUT  (BOUT),
-      .L     (L)
+  // The cell as fir_top configures it.
+  dsp_commit_check #(
+      .NWORDS     (N),
+      .WORD_W     (BCOEFF),
+      .WEIGHT_LOG2(0),
+      .FIXED_EN   (0),
+      .FIXED_LOG2 (0),
+      .BOUND_LOG2 (BACC - BIN)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .regs_commit_start(regs_commit_start),
-      .regs_shadow_taps (regs_shadow_taps),
-      .ctl_swap_ok      (ctl_swap_ok),
-      .cc_busy          (cc_busy),
-      .cc_rejected      (cc_rejected),
-      .cc_swap          (cc_swap)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .commit_start(regs_commit_start),
+      .shadow_words(regs_shadow_taps),
+      .swap_ok     (ctl_swap_ok),
+      .busy        (cc_busy),
+      .rejected    (cc_rejected),
+      .swap        (cc_swap)
   );
 
   // Reset is asserted in the first cycle; afterwards it is free.

@@ -8,7 +8,6 @@ localparam FIR_QW        = $clog2(BACC);             // QOUT field width
 localparam FIR_AW        = $clog2(N);                // sample buffer address width
 localparam FIR_PW        = (FIR_P > 1) ? $clog2(FIR_P) : 1;  // pass index width
 localparam FIR_PROD_W    = BIN + BCOEFF;             // full-precision product width
-localparam FIR_SUM_W     = BCOEFF + $clog2(N);       // commit check |b| sum, never wraps
 localparam FIR_TREE_ST   = (L == 1) ? 0 : ((L <= 4) ? 1 : 2);  // adder-tree stages
 localparam FIR_K         = 6 + FIR_TREE_ST;          // latency beyond the P passes
 localparam FIR_QOUT_RST  = (BIN + BCOEFF - 1 > BOUT) ? (BIN + BCOEFF - 1 - BOUT) : 0;

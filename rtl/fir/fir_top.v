@@ -114,6 +114,8 @@ module fir_top #(
 
   wire                fa_res_valid;
   wire [  FIR_MW-1:0] fa_res_data;
+  // The core has no saturation flag (no STATUS.SAT): the final adder's clamp flag is not read.
+  wire                unused_fa_res_sat;
 
   wire                outbuf_ready;
 
@@ -162,40 +164,41 @@ module fir_top #(
       .regs_shadow_qout (regs_shadow_qout)
   );
 
-  fir_commit_check #(
-      .N     (N),
-      .BIN   (BIN),
-      .BCOEFF(BCOEFF),
-      .BACC  (BACC),
-      .BOUT  (BOUT),
-      .L     (L)
+  // Commit check: S = sum |b_i| over the N shadow taps, accepted if S < 2^(BACC-BIN).
+  dsp_commit_check #(
+      .NWORDS     (N),
+      .WORD_W     (BCOEFF),
+      .WEIGHT_LOG2(0),
+      .FIXED_EN   (0),
+      .FIXED_LOG2 (0),
+      .BOUND_LOG2 (BACC - BIN)
   ) u_commit_check (
-      .clk              (aclk),
-      .rst_n            (rst_n),
-      .regs_commit_start(regs_commit_start),
-      .regs_shadow_taps (regs_shadow_taps),
-      .ctl_swap_ok      (ctl_swap_ok),
-      .cc_busy          (cc_busy),
-      .cc_rejected      (cc_rejected),
-      .cc_swap          (cc_swap)
+      .clk         (aclk),
+      .rst_n       (rst_n),
+      .commit_start(regs_commit_start),
+      .shadow_words(regs_shadow_taps),
+      .swap_ok     (ctl_swap_ok),
+      .busy        (cc_busy),
+      .rejected    (cc_rejected),
+      .swap        (cc_swap)
   );
 
-  fir_coeff_bank #(
-      .N     (N),
-      .BIN   (BIN),
-      .BCOEFF(BCOEFF),
-      .BACC  (BACC),
-      .BOUT  (BOUT),
-      .L     (L)
+  // Active bank: N taps read by the L lanes, pass by pass.
+  dsp_coeff_bank #(
+      .NTAPS   (N),
+      .BCOEFF  (BCOEFF),
+      .QW      (FIR_QW),
+      .QOUT_RST(FIR_QOUT_RST),
+      .L       (L)
   ) u_coeff_bank (
-      .clk             (aclk),
-      .rst_n           (rst_n),
-      .regs_shadow_taps(regs_shadow_taps),
-      .regs_shadow_qout(regs_shadow_qout),
-      .cc_swap         (cc_swap),
-      .ctl_pass_idx_s1 (ctl_pass_idx_s1),
-      .bank_taps_s1    (bank_taps_s1),
-      .bank_qout       (bank_qout)
+      .clk        (aclk),
+      .rst_n      (rst_n),
+      .shadow_taps(regs_shadow_taps),
+      .shadow_qout(regs_shadow_qout),
+      .swap       (cc_swap),
+      .pass_idx_s1(ctl_pass_idx_s1),
+      .taps_s1    (bank_taps_s1),
+      .qout       (bank_qout)
   );
 
   fir_stream_ctl #(
@@ -269,22 +272,21 @@ module fir_top #(
     end
   endgenerate
 
-  fir_final_add #(
-      .N     (N),
-      .BIN   (BIN),
-      .BCOEFF(BCOEFF),
-      .BACC  (BACC),
-      .BOUT  (BOUT),
-      .L     (L)
+  // Final adder: the tree over the L lane sums, round and saturate.
+  dsp_final_add #(
+      .NIN (L),
+      .BACC(BACC),
+      .BOUT(BOUT)
   ) u_final_add (
-      .clk             (aclk),
-      .rst_n           (rst_n),
-      .ctl_advance     (ctl_advance),
-      .ctl_sum_valid_s4(ctl_sum_valid_s4),
-      .ctl_sum_qout_s4 (ctl_sum_qout_s4),
-      .lane_acc_s4     (lane_acc_s4),
-      .fa_res_valid    (fa_res_valid),
-      .fa_res_data     (fa_res_data)
+      .clk      (aclk),
+      .rst_n    (rst_n),
+      .advance  (ctl_advance),
+      .sum_valid(ctl_sum_valid_s4),
+      .sum_qout (ctl_sum_qout_s4),
+      .sums     (lane_acc_s4),
+      .res_valid(fa_res_valid),
+      .res_data (fa_res_data),
+      .res_sat  (unused_fa_res_sat)
   );
 
   // Output buffer: m_axis_tvalid and m_axis_tdata come straight from its flops.

@@ -4,3 +4,6 @@ rtl/common/checkers/dsp_skid_ref.sv
 rtl/common/checkers/dsp_reset_sync_chk.sv
 rtl/common/checkers/dsp_skid_buf_chk.sv
 rtl/common/checkers/dsp_axil_slave_chk.sv
+rtl/common/checkers/dsp_commit_check_chk.sv
+rtl/common/checkers/dsp_final_add_chk.sv
+rtl/common/checkers/dsp_coeff_bank_chk.sv

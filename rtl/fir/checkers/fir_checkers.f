@@ -4,11 +4,11 @@ rtl/common/checkers/dsp_skid_ref.sv
 rtl/common/checkers/dsp_reset_sync_chk.sv
 rtl/common/checkers/dsp_skid_buf_chk.sv
 rtl/common/checkers/dsp_axil_slave_chk.sv
+rtl/common/checkers/dsp_commit_check_chk.sv
+rtl/common/checkers/dsp_coeff_bank_chk.sv
+rtl/common/checkers/dsp_final_add_chk.sv
 rtl/fir/checkers/fir_axil_regs_chk.sv
-rtl/fir/checkers/fir_commit_check_chk.sv
-rtl/fir/checkers/fir_coeff_bank_chk.sv
 rtl/fir/checkers/fir_stream_ctl_chk.sv
 rtl/fir/checkers/fir_sample_buf_chk.sv
 rtl/fir/checkers/fir_lane_chk.sv
-rtl/fir/checkers/fir_final_add_chk.sv
 rtl/fir/checkers/fir_top_chk.sv

@@ -1,8 +1,9 @@
 """Mutation check of the FIR core: apply each one-line RTL fault of mutants.tsv to a copy of the
 tree and run the test that must catch it.
 
-Every mutant is a deliberate test bug. It is applied only to a copy in build/mutants/<id>/, never
-to the product. Each named test first runs once on an unmutated copy and must pass there. A mutant
+Every mutant is a deliberate test bug. It is applied only to a copy in <build>/mutants/<id>/
+(<build> is build/ unless DSP_BUILD_DIR names another), never to the product. A row's file is
+relative to rtl/fir/, so a line of a shared cell is ../common/<cell>.v. Each named test first runs once on an unmutated copy and must pass there. A mutant
 is killed when its test fails in simulation (a testbench assertion or scoreboard mismatch, a bound
 checker's assertion or the cycle watchdog); a build error, a crash or a wall-clock time-out makes
 it invalid, which is no kill. The check fails unless every mutant is killed or is listed as
@@ -28,7 +29,19 @@ HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 RTL_DIR = REPO / "rtl" / "fir"
 TABLE = HERE / "mutants.tsv"
-WORK = REPO / "build" / "mutants"
+BUILD_ENV = "DSP_BUILD_DIR"
+
+
+def build_root():
+    """The build folder: DSP_BUILD_DIR (absolute or relative to the repository) or build/."""
+    value = os.environ.get(BUILD_ENV, "")
+    if not value:
+        return REPO / "build"
+    path = Path(value)
+    return path if path.is_absolute() else REPO / path
+
+
+WORK = build_root() / "mutants"
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "expect", "note"]
 KINDS = ("control", "datapath")
 EXPECTS = ("killed", "waived")
@@ -197,7 +210,9 @@ def run_test(tree, test, timeout_s, log_name):
     """
     log_path = tree / log_name
     start = time.monotonic()
+    # Each copy's simulations land in the copy's own build folder, where the verdict looks.
     env = dict(os.environ, PYTHONDONTWRITEBYTECODE="1")
+    env[BUILD_ENV] = str(tree / "build")
     with log_path.open("w") as log:
         process = subprocess.Popen([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", test],
                                    cwd=tree, stdout=log, stderr=subprocess.STDOUT, env=env,

@@ -6,7 +6,8 @@ AXI4-Lite rules on every edge (VALID held until READY with a stable payload, B o
 W, R only after AR, one write and one read outstanding, RESP only OKAY or SLVERR), that
 regs_commit_start pulses for exactly one cycle, and that the shadow changes only inside a write
 and never while cc_busy is high. cc_rejected is driven by the test; cc_busy by the test and by an
-emulation of fir_commit_check (high from the edge after each commit start pulse, for a few edges).
+emulation of the commit check, dsp_commit_check (high from the edge after each commit start
+pulse, for a few edges).
 """
 
 import sys
@@ -363,8 +364,8 @@ class RegsBench:
         self.check_cycles = EMULATED_CHECK_CYCLES
 
     async def drive_cc_busy(self):
-        """cc_busy as fir_commit_check drives it, high from the edge after each commit start
-        pulse for `check_cycles` edges (0: off), ORed with the level the test sets."""
+        """cc_busy as the commit check (dsp_commit_check) drives it, high from the edge after each
+        commit start pulse for `check_cycles` edges (0: off), ORed with the level the test sets."""
         dut = self.dut
         countdown = 0
         pulse_seen = False

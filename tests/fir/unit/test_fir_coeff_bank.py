@@ -1,4 +1,8 @@
-"""Unit test of fir_coeff_bank: reset values, the one-cycle swap and the per-pass tap read.
+"""Unit test of the FIR core's active bank: dsp_coeff_bank at the core's mapping (NTAPS = N,
+BCOEFF, QW, QOUT_RST = the Qout reset value, L): reset values, the one-cycle swap and the per-pass
+tap read. The cell's ports carry the nets of fir_top named below: shadow_taps, shadow_qout
+(regs_shadow_taps, regs_shadow_qout), swap (cc_swap), pass_idx_s1 (ctl_pass_idx_s1), taps_s1 and
+qout (bank_taps_s1, bank_qout).
 
 From the specification ("Commit check and swap", "Reset", "Units and their interfaces"): after
 reset the active taps are zero and bank_qout is the Qout reset value; an edge with cc_swap high
@@ -7,6 +11,7 @@ the shadow does. The read is a multiplexer on ctl_pass_idx_s1: lane j gets tap p
 where that index is N or more.
 """
 
+import json
 import sys
 from pathlib import Path
 
@@ -16,11 +21,13 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 from unitbench import (  # noqa: E402
-    hold_reset_from_time_zero, named_rng, pack_taps, run_unit, start_clock, unit_params, watchdog,
-    with_defaults,
+    hold_reset_from_time_zero, named_rng, pack_taps, start_clock, unit_params, watchdog,
+    with_defaults, PARAMS_ENV, SET_ENV, set_seed,
 )
 # unitbench has put tests/fir/model on the path.
-from fir_model import to_signed  # noqa: E402
+from fir_model import FirParams, to_signed  # noqa: E402
+# unitbench has put tests/fir/common on the path too.
+import firsim  # noqa: E402
 
 SEED_DIRECTED = 0xB0A40001
 SEED_RANDOM = 0xB0A40002
@@ -62,7 +69,7 @@ class BankBench:
         self.cycle = 0
 
     def read_lanes(self):
-        raw = int(self.dut.bank_taps_s1.value)
+        raw = int(self.dut.taps_s1.value)
         width = self.params.BCOEFF
         return [to_signed(raw >> (lane * width), width) for lane in range(self.params.L)]
 
@@ -70,25 +77,25 @@ class BankBench:
         seen = self.read_lanes()
         expected = expected_read(self.active_taps, pass_idx, self.params)
         assert seen == expected, f"{what}: pass {pass_idx}: expected lanes {expected}, seen {seen}"
-        qout = int(self.dut.bank_qout.value)
+        qout = int(self.dut.qout.value)
         assert qout == self.active_qout, f"{what}: bank_qout expected {self.active_qout}, seen {qout}"
 
     def drive_shadow(self, taps, qout):
-        self.dut.regs_shadow_taps.value = pack_taps(taps, self.params)
-        self.dut.regs_shadow_qout.value = qout
+        self.dut.shadow_taps.value = pack_taps(taps, self.params)
+        self.dut.shadow_qout.value = qout
 
     async def sweep(self, what):
         """Read every pass index inside the current cycle (the read is combinational)."""
         for pass_idx in range(self.params.P):
-            self.dut.ctl_pass_idx_s1.value = pass_idx
+            self.dut.pass_idx_s1.value = pass_idx
             await Timer(SWEEP_STEP_PS, unit="ps")
             self.check_read(pass_idx, what)
 
     async def step(self, taps, qout, swap, pass_idx):
         """Drive one cycle (between edges), clock it, then check the read at the new state."""
         self.drive_shadow(taps, qout)
-        self.dut.cc_swap.value = int(swap)
-        self.dut.ctl_pass_idx_s1.value = pass_idx
+        self.dut.swap.value = int(swap)
+        self.dut.pass_idx_s1.value = pass_idx
         await ReadOnly()
         self.check_read(pass_idx, f"cycle {self.cycle} before the edge")
         await RisingEdge(self.dut.clk)
@@ -108,17 +115,17 @@ class BankBench:
         self.active_taps = [0] * self.params.N
         self.active_qout = self.params.qout_reset
         await ReadOnly()
-        self.check_read(int(dut.ctl_pass_idx_s1.value), "asynchronous reset")
+        self.check_read(int(dut.pass_idx_s1.value), "asynchronous reset")
         await FallingEdge(dut.clk)
         # A swap request during reset must not load anything.
         self.drive_shadow(random_taps(self.rng, self.params), self.rng.randrange(self.params.BACC))
-        dut.cc_swap.value = 1
+        dut.swap.value = 1
         await self.sweep("during reset")
         for _ in range(cycles):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         await self.sweep("during reset after edges")
-        dut.cc_swap.value = 0
+        dut.swap.value = 0
         await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         await FallingEdge(dut.clk)
@@ -131,8 +138,8 @@ async def start_bank(dut, seed):
     rng = named_rng(seed)
     bench = BankBench(dut, params, rng)
     bench.drive_shadow(random_taps(rng, params), rng.randrange(params.BACC))
-    dut.cc_swap.value = 0
-    dut.ctl_pass_idx_s1.value = 0
+    dut.swap.value = 0
+    dut.pass_idx_s1.value = 0
     start_clock(dut.clk, start_high=False)
     await RisingEdge(dut.clk)
     await bench.reset(3)
@@ -202,7 +209,17 @@ async def test_fir_coeff_bank_random(dut):
     assert swaps > 10
 
 
+def cell_parameters(params):
+    """dsp_coeff_bank's parameters at the FIR core's mapping, as fir_top sets them."""
+    return {"NTAPS": params.N, "BCOEFF": params.BCOEFF, "QW": params.qout_width,
+            "QOUT_RST": params.qout_reset, "L": params.L}
+
+
 @pytest.mark.parametrize("set_name", sorted(PARAMETER_SETS))
 def test_fir_coeff_bank_sim(set_name):
-    run_unit(["fir_coeff_bank"], "fir_coeff_bank", "test_fir_coeff_bank", "ut2_fir_coeff_bank", set_name,
-             with_defaults(PARAMETER_SETS[set_name]))
+    # The cell at the core's mapping; the cocotb module reads the core's six parameters.
+    params = with_defaults(PARAMETER_SETS[set_name])
+    firsim.run_cocotb(
+        "dsp_coeff_bank", firsim.unit_sources([]), "test_fir_coeff_bank",
+        f"ut2_fir_coeff_bank_{set_name}", cell_parameters(FirParams(**params)),
+        seed=set_seed(set_name), extra_env={PARAMS_ENV: json.dumps(params), SET_ENV: set_name})

@@ -1,4 +1,8 @@
-"""Unit test of fir_commit_check: the bound, busy, rejected and the swap handshake.
+"""Unit test of the FIR core's commit check: dsp_commit_check at the core's mapping (NWORDS = N,
+WORD_W = BCOEFF, BOUND_LOG2 = BACC - BIN, no weight, no fixed term): the bound, busy, rejected and
+the swap handshake. The cell's ports carry the nets of fir_top named below: commit_start
+(regs_commit_start), shadow_words (regs_shadow_taps), swap_ok (ctl_swap_ok), busy, rejected and swap
+(cc_busy, cc_rejected, cc_swap).
 
 From the specification ("Commit check and swap", "Register map", "Units and their interfaces"):
 a regs_commit_start pulse starts a walk of the shadow taps; the set is accepted if and only if
@@ -9,6 +13,7 @@ a new check runs. The shadow taps are held stable while busy, as the register lo
 and a new pulse comes only while idle. The walk must end within N + 4 cycles of the sampling edge.
 """
 
+import json
 import sys
 from pathlib import Path
 
@@ -18,11 +23,13 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 from unitbench import (  # noqa: E402
-    hold_reset_from_time_zero, named_rng, pack_taps, run_unit, start_clock, unit_params, watchdog,
-    with_defaults,
+    hold_reset_from_time_zero, named_rng, pack_taps, start_clock, unit_params, watchdog,
+    with_defaults, PARAMS_ENV, SET_ENV, set_seed,
 )
 # unitbench has put tests/fir/model on the path.
-from fir_model import commit_accepts, tap_abs_sum  # noqa: E402
+from fir_model import FirParams, commit_accepts, tap_abs_sum  # noqa: E402
+# unitbench has put tests/fir/common on the path too.
+import firsim  # noqa: E402
 
 SEED_DIRECTED = 0xCC0C0001
 SEED_RANDOM = 0xCC0C0002
@@ -92,13 +99,13 @@ class CommitBench:
 
     def outputs(self):
         dut = self.dut
-        return int(dut.cc_busy.value), int(dut.cc_rejected.value), int(dut.cc_swap.value)
+        return int(dut.busy.value), int(dut.rejected.value), int(dut.swap.value)
 
     def drive(self, start, taps, swap_ok):
-        self.dut.regs_commit_start.value = int(start)
+        self.dut.commit_start.value = int(start)
         if taps is not None:
-            self.dut.regs_shadow_taps.value = pack_taps(taps, self.params)
-        self.dut.ctl_swap_ok.value = int(swap_ok)
+            self.dut.shadow_words.value = pack_taps(taps, self.params)
+        self.dut.swap_ok.value = int(swap_ok)
 
     async def idle_cycle(self, swap_ok, scramble_taps=True):
         """One idle cycle: busy, swap must stay low. The shadow may change, except in the first
@@ -197,7 +204,7 @@ class CommitBench:
         dut = self.dut
         await Timer(2, unit="ns")
         dut.rst_n.value = 0
-        dut.ctl_swap_ok.value = 1
+        dut.swap_ok.value = 1
         await ReadOnly()
         assert self.outputs() == (0, 0, 0), f"asynchronous reset: busy, rejected, swap = {self.outputs()}"
         for _ in range(cycles):
@@ -308,7 +315,17 @@ async def test_fir_commit_check_random(dut):
     assert outcomes[True] > 0 and outcomes[False] > 0
 
 
+def cell_parameters(params):
+    """dsp_commit_check's parameters at the FIR core's mapping, as fir_top sets them."""
+    return {"NWORDS": params.N, "WORD_W": params.BCOEFF, "WEIGHT_LOG2": 0, "FIXED_EN": 0,
+            "FIXED_LOG2": 0, "BOUND_LOG2": params.BACC - params.BIN}
+
+
 @pytest.mark.parametrize("set_name", sorted(PARAMETER_SETS))
 def test_fir_commit_check_sim(set_name):
-    run_unit(["fir_commit_check"], "fir_commit_check", "test_fir_commit_check",
-             "ut2_fir_commit_check", set_name, with_defaults(PARAMETER_SETS[set_name]))
+    # The cell at the core's mapping; the cocotb module reads the core's six parameters.
+    params = with_defaults(PARAMETER_SETS[set_name])
+    firsim.run_cocotb(
+        "dsp_commit_check", firsim.unit_sources([]), "test_fir_commit_check",
+        f"ut2_fir_commit_check_{set_name}", cell_parameters(FirParams(**params)),
+        seed=set_seed(set_name), extra_env={PARAMS_ENV: json.dumps(params), SET_ENV: set_name})

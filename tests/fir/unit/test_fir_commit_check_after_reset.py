@@ -1,4 +1,5 @@
-"""Unit test of fir_commit_check: the first check after a reset sums the taps of that commit alone.
+"""Unit test of the FIR core's commit check (dsp_commit_check at the core's mapping, as in
+test_fir_commit_check.py): the first check after a reset sums the taps of that commit alone.
 
 From the specification ("Commit check and swap", "Reset"): a set is accepted if and only if
 sum |b_i| < 2^(BACC-BIN) (commit_accepts of the model), and a reset returns the check to IDLE
@@ -10,6 +11,7 @@ falling with cc_rejected 1 (rejected), within N + 4 cycles of the sampling edge 
 high.
 """
 
+import json
 import sys
 from pathlib import Path
 
@@ -19,11 +21,13 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 from unitbench import (  # noqa: E402
-    hold_reset_from_time_zero, named_rng, pack_taps, run_unit, start_clock, unit_params, watchdog,
-    with_defaults,
+    hold_reset_from_time_zero, named_rng, pack_taps, start_clock, unit_params, watchdog,
+    with_defaults, PARAMS_ENV, SET_ENV, set_seed,
 )
 # unitbench has put tests/fir/model on the path.
-from fir_model import commit_accepts, tap_abs_sum  # noqa: E402
+from fir_model import FirParams, commit_accepts, tap_abs_sum  # noqa: E402
+# unitbench has put tests/fir/common on the path too.
+import firsim  # noqa: E402
 
 SEED_DIRECTED = 0xCCA70001
 SEED_RANDOM = 0xCCA70002
@@ -78,13 +82,13 @@ class AfterResetBench:
 
     def outputs(self):
         dut = self.dut
-        return int(dut.cc_busy.value), int(dut.cc_rejected.value), int(dut.cc_swap.value)
+        return int(dut.busy.value), int(dut.rejected.value), int(dut.swap.value)
 
     def drive(self, start, taps, swap_ok):
-        self.dut.regs_commit_start.value = int(start)
+        self.dut.commit_start.value = int(start)
         if taps is not None:
-            self.dut.regs_shadow_taps.value = pack_taps(taps, self.params)
-        self.dut.ctl_swap_ok.value = int(swap_ok)
+            self.dut.shadow_words.value = pack_taps(taps, self.params)
+        self.dut.swap_ok.value = int(swap_ok)
 
     async def next_cycle(self):
         await RisingEdge(self.dut.clk)
@@ -232,7 +236,17 @@ async def test_random_resets(dut):
     assert outcomes[True] > 0
 
 
+def cell_parameters(params):
+    """dsp_commit_check's parameters at the FIR core's mapping, as fir_top sets them."""
+    return {"NWORDS": params.N, "WORD_W": params.BCOEFF, "WEIGHT_LOG2": 0, "FIXED_EN": 0,
+            "FIXED_LOG2": 0, "BOUND_LOG2": params.BACC - params.BIN}
+
+
 @pytest.mark.parametrize("set_name", sorted(PARAMETER_SETS))
 def test_fir_commit_check_after_reset_sim(set_name):
-    run_unit(["fir_commit_check"], "fir_commit_check", "test_fir_commit_check_after_reset",
-             "mut_fir_commit_check_after_reset", set_name, with_defaults(PARAMETER_SETS[set_name]))
+    # The cell at the core's mapping; the cocotb module reads the core's six parameters.
+    params = with_defaults(PARAMETER_SETS[set_name])
+    firsim.run_cocotb(
+        "dsp_commit_check", firsim.unit_sources([]), "test_fir_commit_check_after_reset",
+        f"mut_fir_commit_check_after_reset_{set_name}", cell_parameters(FirParams(**params)),
+        seed=set_seed(set_name), extra_env={PARAMS_ENV: json.dumps(params), SET_ENV: set_name})

@@ -1,4 +1,7 @@
-"""Unit test of fir_final_add: adder tree, round and saturate, token flow and stalls.
+"""Unit test of the FIR core's final adder: dsp_final_add at the core's mapping (NIN = L, BACC,
+BOUT): adder tree, round and saturate, token flow and stalls. The cell's ports carry the nets of
+fir_top named below: advance (ctl_advance), sum_valid, sum_qout (ctl_sum_valid_s4,
+ctl_sum_qout_s4), sums (lane_acc_s4), res_valid, res_data (fa_res_valid, fa_res_data).
 
 From the specification ("Arithmetic", "Pipeline", "Latency", "Units and their interfaces"):
 lane sums that become valid on edge e (the accumulate edge, a+P+3) give fa_res_valid on edge
@@ -7,6 +10,7 @@ edge with ctl_advance high. The result is round_saturate(sum of the lane sums, Q
 token), sign-extended to MW bits. Inputs are driven after an edge and sampled by the next one.
 """
 
+import json
 import sys
 from pathlib import Path
 
@@ -16,11 +20,13 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 from unitbench import (  # noqa: E402
-    hold_reset_from_time_zero, named_rng, run_unit, start_clock, unit_params, watchdog,
-    with_defaults,
+    hold_reset_from_time_zero, named_rng, start_clock, unit_params, watchdog,
+    with_defaults, PARAMS_ENV, SET_ENV, set_seed,
 )
 # unitbench has put tests/fir/model on the path.
-from fir_model import round_saturate, to_signed, to_unsigned  # noqa: E402
+from fir_model import FirParams, round_saturate, to_signed, to_unsigned  # noqa: E402
+# unitbench has put tests/fir/common on the path too.
+import firsim  # noqa: E402
 
 SEED_DIRECTED = 0xFA0D0001
 SEED_RANDOM = 0xFA0D0002
@@ -142,13 +148,13 @@ class FinalAddBench:
         packed = 0
         for lane, value in enumerate(drive["lanes"]):
             packed |= to_unsigned(value, p.BACC) << (lane * p.BACC)
-        dut.ctl_advance.value = int(drive["advance"])
-        dut.ctl_sum_valid_s4.value = int(drive["valid"])
-        dut.ctl_sum_qout_s4.value = drive["qout"]
-        dut.lane_acc_s4.value = packed
+        dut.advance.value = int(drive["advance"])
+        dut.sum_valid.value = int(drive["valid"])
+        dut.sum_qout.value = drive["qout"]
+        dut.sums.value = packed
 
     def observe(self):
-        return int(self.dut.fa_res_valid.value), int(self.dut.fa_res_data.value)
+        return int(self.dut.res_valid.value), int(self.dut.res_data.value)
 
     def check(self, advanced):
         p = self.params
@@ -186,11 +192,11 @@ class FinalAddBench:
         await Timer(2, unit="ns")
         dut.rst_n.value = 0
         await ReadOnly()
-        assert int(dut.fa_res_valid.value) == 0, "fa_res_valid not cleared asynchronously by rst_n"
+        assert int(dut.res_valid.value) == 0, "fa_res_valid not cleared asynchronously by rst_n"
         for _ in range(cycles):
             await RisingEdge(dut.clk)
             await ReadOnly()
-            assert int(dut.fa_res_valid.value) == 0, "fa_res_valid set during reset"
+            assert int(dut.res_valid.value) == 0, "fa_res_valid set during reset"
         await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         self.model.reset()
@@ -231,7 +237,7 @@ async def test_fir_final_add_directed(dut):
     bench.checking = False
     await bench.step({"advance": True, "valid": True, "lanes": gen.split(192), "qout": p.qout_reset})
     stages_seen = 1
-    while not int(dut.fa_res_valid.value) and stages_seen <= 4:
+    while not int(dut.res_valid.value) and stages_seen <= 4:
         await bench.step(idle(gen))
         stages_seen += 1
     dut._log.info("register stages from the lane sums to fa_res_valid: %d (expected T+1 = %d)",
@@ -309,7 +315,16 @@ async def test_fir_final_add_random(dut):
     assert bench.results > RANDOM_CYCLES // 4
 
 
+def cell_parameters(params):
+    """dsp_final_add's parameters at the FIR core's mapping, as fir_top sets them."""
+    return {"NIN": params.L, "BACC": params.BACC, "BOUT": params.BOUT}
+
+
 @pytest.mark.parametrize("set_name", sorted(PARAMETER_SETS))
 def test_fir_final_add_sim(set_name):
-    run_unit(["fir_final_add"], "fir_final_add", "test_fir_final_add", "ut2_fir_final_add", set_name,
-             with_defaults(PARAMETER_SETS[set_name]))
+    # The cell at the core's mapping; the cocotb module reads the core's six parameters.
+    params = with_defaults(PARAMETER_SETS[set_name])
+    firsim.run_cocotb(
+        "dsp_final_add", firsim.unit_sources([]), "test_fir_final_add",
+        f"ut2_fir_final_add_{set_name}", cell_parameters(FirParams(**params)),
+        seed=set_seed(set_name), extra_env={PARAMS_ENV: json.dumps(params), SET_ENV: set_name})
