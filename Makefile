@@ -9,7 +9,7 @@ JOBS         ?= $(shell nproc)
 export TMPDIR := /tmp
 
 # Every block of the repository, in landing order.
-BLOCKS_ALL   := fir ogc cic bq lat
+BLOCKS_ALL   := fir ogc cic bq lat hbd
 BLOCK        ?=
 ifneq ($(filter-out common $(BLOCKS_ALL),$(BLOCK)),)
 $(error BLOCK=$(BLOCK) is not one of: common $(BLOCKS_ALL))

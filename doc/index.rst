@@ -5,13 +5,15 @@ dovetail-fir: documents of every block
 The repository holds a family of blocks for the digital front end behind sigma-delta and SAR
 converters. Each block is usable alone and has a specification (what it does, cycle by cycle),
 an integration guide (how to choose its parameters from an integrator's figures) and a test
-plan (what its tests check). The shared cells have one specification for all three.
+plan (what its tests check). The shared cells have one specification for all of them.
 
 ==========================================  ==========================================================
 block                                       documents
 ==========================================  ==========================================================
 shared cells (``dsp_reset_sync``,           `specification <common/spec.rst>`__
-``dsp_skid_buf``, ``dsp_axil_slave``)
+``dsp_skid_buf``, ``dsp_axil_slave``,
+``dsp_commit_check``, ``dsp_coeff_bank``,
+``dsp_final_add``)
 FIR filter core (``fir``)                   `specification <fir/spec.rst>`__,
                                             `integration guide <fir/integration.rst>`__,
                                             `test plan <fir/testplan.rst>`__,
@@ -28,6 +30,7 @@ biquad IIR cascade (``bq``)                 `specification <bq/spec.rst>`__,
 lattice FIR (``lat``)                       `specification <lat/spec.rst>`__,
                                             `integration guide <lat/integration.rst>`__,
                                             `test plan <lat/testplan.rst>`__
+polyphase half-band decimator (``hbd``)     `specification <hbd/spec.rst>`__,
+                                            `integration guide <hbd/integration.rst>`__,
+                                            `test plan <hbd/testplan.rst>`__
 ==========================================  ==========================================================
-
-The polyphase half-band decimator (``hbd``) is not yet built.
