@@ -70,8 +70,10 @@ BDATA         noise target,       BDATA >= BOUT + ceil(log2(sum of noise gains) 
                                   rounding
 BACC          BDATA, BCOEFF       BDATA + BCOEFF + 2: five products cannot wrap, for
                                   any coefficients; no commit bound is needed
-SHIFT[s]      coefficient scale   F (unity) unless a section needs more fraction
-                                  bits (below)
+SHIFT[s]      coefficient scale   free per section, 0 .. BACC-1; F (unity) unless
+                                  a section needs more fraction bits or more range
+                                  (below); the commit check tests each section at
+                                  its own SHIFT
 BOUT          downstream word     the output keeps the [-1, 1) alignment
 L             SECTIONS, f_s,      smallest L with 5 * ceil(SECTIONS / L) <=
               f_clk               floor(f_clk / f_s)
@@ -118,20 +120,37 @@ stimulus is not narrowband; the cost is one bit of SQNR per halving.
 SHIFT. All five coefficients of section s are read at the scale 2^SHIFT[s]:
 the block computes y = (b x - a y) / 2^SHIFT with the stored integers, so a
 SHIFT other than F changes the implied a0 of the section, not only its gain.
-Keep SHIFT[s] = F (the reset value) and do gain with the b coefficients as
-above. SHIFT = F + k gives a section whose five coefficients all lie in
-[-2^(1-k), 2^(1-k)), k more fraction bits. SHIFT below F is legal but the
-commit check then no longer tests the real pole condition: the check reads
-A1 and A2 at the scale 2^F, which is exact for SHIFT = F, conservative
-(never accepts an unstable section) for SHIFT > F, and can accept an
-unstable section for SHIFT < F.
+Quantize a row for its SHIFT: COEFF = round(c * 2^SHIFT). SHIFT may be chosen
+freely for each section (0 .. BACC-1): the commit check tests each section's
+poles at that section's own scale, a1 = A1 / 2^SHIFT and a2 = A2 / 2^SHIFT,
+exactly in integers, so an accepted set is stable whatever its SHIFTs, and a
+rejected set has a section whose quantized poles, read at the SHIFT written,
+lie on or outside the unit circle. What the choice means:
+
+* SHIFT = F (the reset value): coefficients in [-2, 2), the whole range a1
+  needs for poles near z = 1 (a1 toward -2). The usual choice; do gain with
+  the b coefficients as above.
+* SHIFT = F + k, k > 0: k more fraction bits, coefficients in [-2^(1-k),
+  2^(1-k)). A finer pole grid for a section whose a1 fits: SHIFT = F + 1
+  takes abs(a1) < 1 (for a pole pair of radius r at angle theta, a1 = -2 r
+  cos(theta): r abs(cos(theta)) < 1/2) and every stable a2. From SHIFT =
+  BCOEFF + 1 on every storable pair has abs(a1), abs(a2) <= 1/4 and the
+  check accepts it.
+* SHIFT = F - k, k > 0: k fewer fraction bits, coefficients in [-2^(1+k),
+  2^(1+k)): room for a section gain above 2 in the b coefficients, on a
+  coarser pole grid. a2 must still lie in (-1, 1), so abs(A2) < 2^SHIFT; the
+  check rejects anything else. SHIFT = 0 accepts only a1 = a2 = 0, a section
+  without feedback.
+
+A rejected set is mended in its coefficients or its SHIFT: the verdict is
+the pole condition of exactly the numbers the engines would use.
 
 Coefficient width
 =================
 
 The stability triangle abs(a2) < 1, abs(a1) < 1 + a2 is the commit check's rule;
-the distance of a pole pair from its edge, in LSBs of 2^-F, says how coarse
-the coefficients may be. For the example below (8th-order elliptic, 0.5 dB
+the distance of a pole pair from its edge, in LSBs of 2^-F (2^-SHIFT at
+another SHIFT), says how coarse the coefficients may be. For the example below (8th-order elliptic, 0.5 dB
 ripple, 60 dB stopband, edge at 0.25 of Nyquist, scaled as above):
 
 =======  ===================  ===============  ==================  ================

@@ -188,10 +188,11 @@ SHIFT_s = F gives unity scale: the stored integers are the coefficients
 times 2^F. Since the same shift divides the feedback terms, SHIFT_s is the
 scale of all five coefficients of the section (its implied a0 is 2^SHIFT_s),
 not an output gain alone: SHIFT_s = F + k reads them in [-2^(1-k), 2^(1-k))
-with k more fraction bits. The commit check (below) tests A1 and A2 at the
-scale 2^F: exact for SHIFT_s = F, conservative for SHIFT_s > F (it never
-accepts an unstable section), and for SHIFT_s < F it can accept a section
-whose poles lie outside the unit circle. SHIFT ranges over 0 .. BACC-1.
+with k more fraction bits (k < 0: fewer fraction bits, a wider range). The
+section's feedback coefficients are therefore a1 = A1 / 2^SHIFT_s and a2 =
+A2 / 2^SHIFT_s, and the commit check (below) tests the poles at exactly
+that scale, each section at its own SHIFT: it is exact at every SHIFT.
+SHIFT ranges over 0 .. BACC-1.
 
 Worked numbers at the defaults (BIN = 16, BCOEFF = 18, BDATA = 24, BACC =
 48, BOUT = 16, F = 16):
@@ -408,7 +409,9 @@ most 32 x 12 bits side by side and stage s4 one BDATA+BCOEFF-bit add. The
 widest stages at the widest set (BDATA = 32, BCOEFF = 24, BACC = 64) are s3
 (one 32 x 12 multiply behind a 2:1 multiplexer), s5 (one 65-bit add behind a
 2:1 multiplexer) and s6 (a 65-bit barrel shift and a saturation compare):
-at most one multiply or one accumulator-wide add per stage.
+at most one multiply or one accumulator-wide add per stage. The commit
+check's walk (see `Commit check and swap`_) is shorter still: a section
+multiplexer and a SHIFT decoder, then two adds of at most 27 bits.
 
 Operand selection (engine, slot in s1, section j of the engine's group;
 history h1_j = y_j(n-1), h2_j = y_j(n-2) of the sample being processed, and
@@ -567,34 +570,71 @@ Commit check and swap
    |                                                        v
    +---- swap at an output boundary: REJECTED = 0 ---- SWAP_PENDING
 
-With F = BCOEFF - 2 and A1, A2 the signed integer fields of the shadow a1
-and a2 of section s, the section is stable if and only if
+With A1, A2 the signed integer fields of the shadow a1 and a2 of section s
+and SHIFT_s its shadow SHIFT, the section's feedback coefficients are a1 =
+A1 / 2^SHIFT_s and a2 = A2 / 2^SHIFT_s (see `Arithmetic`_), and the section
+is stable if and only if
 
 .. math::
 
-   |A_2| < 2^F \quad\text{and}\quad |A_1| < 2^F + A_2
+   |A_2| < 2^{SHIFT_s} \quad\text{and}\quad |A_1| < 2^{SHIFT_s} + A_2
 
-the second-order stability triangle abs(a2) < 1, abs(a1) < 1 + a2, in exact
-integers: no multiplier and no rounding. Only the shadow sections below the
-shadow SECTIONS are checked; the others are copied but never used. The b
-coefficients and the SHIFT values are not checked. At the defaults (F = 16,
-coefficients -131072 .. 131071):
+the second-order stability triangle abs(a2) < 1, abs(a1) < 1 + a2 multiplied
+through by 2^SHIFT_s, in exact integers: no multiplier, no shifter and no
+rounding. Only the shadow sections below the shadow SECTIONS are checked,
+each at its own SHIFT; the others are copied but never used. The b
+coefficients are not checked. SHIFT_s = 0 accepts only A1 = A2 = 0 (a
+section without feedback); SHIFT_s = F is the unity scale.
 
-============  ======================  ======================
-A2            A1 accepted             first A1 rejected
-============  ======================  ======================
-65535         -131070 .. 131070       131071, -131071
-0             -65535 .. 65535         65536, -65536
--65535        0                       1, -1
-65536         none (A2 rejected)      --
--65536        none (A2 rejected)      --
-============  ======================  ======================
+The scale is clamped, exactly. A1 and A2 are BCOEFF-bit integers, so
+abs(A1), abs(A2) <= 2^(BCOEFF-1). From SHIFT_s = BCOEFF + 1 on, abs(A2) <
+2^SHIFT_s and 2^SHIFT_s + A2 >= 2^(BCOEFF+1) - 2^(BCOEFF-1) > abs(A1): every
+stored pair is stable (abs(a1), abs(a2) <= 1/4). The check therefore uses P
+= 2^min(SHIFT_s, BCOEFF+1), which gives the same verdict as 2^SHIFT_s for
+every SHIFT in 0 .. BACC-1, and compares in BCOEFF+3 signed bits (P + A2 <
+2^(BCOEFF+2)). One below the clamp, at SHIFT_s = BCOEFF, the pair A1 = A2 =
+-2^(BCOEFF-1) is still rejected (abs(A1) = 2^SHIFT_s + A2).
 
-The walk takes SECTIONS + 2 cycles in CHECK (one cycle selects a section's
-a1 and a2, the next compares them): a rejected set keeps BUSY for SECTIONS
-+ 3 cycles after the COMMIT write executes, an accepted one at least one
-cycle more until its swap. The check also computes G = ceil(SECTIONS/L) of
-the shadow set.
+At the defaults (F = 16, coefficients -131072 .. 131071):
+
+=======  ============  ======================  ======================
+SHIFT    A2            A1 accepted             first A1 rejected
+=======  ============  ======================  ======================
+16 (F)   65535         -131070 .. 131070       131071, -131071
+16       0             -65535 .. 65535         65536, -65536
+16       -65535        0                       1, -1
+16       65536         none (A2 rejected)      --
+16       -65536        none (A2 rejected)      --
+15       32767         -65534 .. 65534         65535, -65535
+15       32768         none (A2 rejected)      --
+17       0             -131071 .. 131071       -131072
+17       131071        every value             --
+18       -131072       -131071 .. 131071       -131072
+19..47   any           every value             --
+0        0             0                       1, -1
+0        not 0         none (A2 rejected)      --
+=======  ============  ======================  ======================
+
+The walk takes SECTIONS + 2 cycles in CHECK: one cycle selects a section's
+a1, a2 and SHIFT and decodes the SHIFT, the next compares. A rejected set
+keeps BUSY for SECTIONS + 3 cycles after the COMMIT write executes, an
+accepted one at least one cycle more until its swap. The check also
+computes G = ceil(SECTIONS/L) of the shadow set.
+
+The two stages of the walk, within the timing rule:
+
+==========  ==================================================  ===================
+stage       work                                                registers
+==========  ==================================================  ===================
+select      NSEC-way multiplexer on the registered index for    a1, a2 (BCOEFF
+            a1, a2 and SHIFT; SHIFT decoded into the one-hot    bits each), P
+            P (bit k for SHIFT = k, k <= BCOEFF, the top bit    (BCOEFF+2 bits,
+            for SHIFT >= BCOEFF+1): comparisons of SHW bits     one-hot): on
+            with constants, no shifter                          select
+compare     abs(A1) and P + A2 side by side, then abs(A1) <     any-unstable flag
+            P + A2; -P < A2 < P alongside: two adds of          and the walk
+            BCOEFF+3 bits (at most 27) in series                control
+==========  ==================================================  ===================
 
 Swap
 ----
@@ -701,8 +741,9 @@ bq_regs
    regs_commit_start``; the shadow is locked under the same condition.
 
 bq_commit_check
-   ``regs_commit_start``, ``regs_shadow_coeff``, ``regs_shadow_sections``,
-   ``seq_swap_ok`` in; ``cc_busy`` (state not IDLE), ``cc_rejected``,
+   ``regs_commit_start``, ``regs_shadow_coeff``, ``regs_shadow_shift``
+   (the SHIFT of each shadow section, the scale its check uses),
+   ``regs_shadow_sections``, ``seq_swap_ok`` in; ``cc_busy`` (state not IDLE), ``cc_rejected``,
    ``cc_pending`` (SWAP_PENDING), ``cc_swap`` (= SWAP_PENDING and
    ``seq_swap_ok``: the cycle whose edge copies the shadow) and
    ``cc_group[4]`` (G of the shadow set) out.
@@ -725,7 +766,12 @@ bq_seq
    ``seq_admit`` (pops the input buffer), ``seq_swap_ok``, ``seq_x_s1[BDATA]``
    (the admitted sample, aligned), and per engine ``seq_valid_s1``,
    ``seq_sec_s1``, ``seq_slot_s1`` (0 b2, 1 b1, 2 a2, 3 a1, 4 b0),
-   ``seq_final_s1`` (the slot belongs to the cascade's last section).
+   ``seq_final_s1`` (the slot belongs to the cascade's last section: high
+   on every slot of that section, b2 to b0, of the last used engine; decoded
+   from the registered slot's section and ``bank_eng_final``,
+   ``bank_eng_last_sec``, as the coefficient is looked up in the active
+   bank, so a slot issued on the swap edge is judged by the set it runs
+   with).
    Inside, per engine, ``seq_sec_s0`` and ``seq_slot_s0`` (the slot to
    issue next; both 0 between frames) and ``seq_last_s1`` (the issued slot
    ends the frame).
@@ -735,7 +781,9 @@ bq_engine (L instances, ``g_engine[e].u_engine``)
    ``bank_shift_s1``, ``bank_g1``, ``bank_hist_clear`` and ``chain_x`` (the
    engine input: ``seq_x_s1`` for engine 0, ``eng_y_s6`` of engine e-1 for
    the others) in; ``eng_y_s6[BDATA]``, ``eng_final_s6`` (the final section
-   output is in ``eng_y_s6``) and ``eng_sat`` (a saturating result leaves
+   output is in ``eng_y_s6``: the result of a b0 slot whose ``seq_final_s1``
+   was high; the flag of the section's other slots flags nothing) and
+   ``eng_sat`` (a saturating result leaves
    s6) out. Holds the operand, multiplier, accumulator, round stages and the
    history of its sections.
 
@@ -772,14 +820,19 @@ bq_regs_chk            shadow changes only by an accepted write and never while
                        W1C write and rises only on a saturation event
 bq_commit_check_chk    swap only while SWAP_PENDING and ``seq_swap_ok``; busy while a
                        check or a swap is pending; rejected changes only at the end
-                       of a check or on a swap; the group is ceil(SECTIONS/L)
+                       of a check or on a swap; the verdict is the triangle at each
+                       checked section's SHIFT, recomputed at full width without the
+                       clamp; the walk takes SECTIONS + 2 cycles; the group is
+                       ceil(SECTIONS/L)
 bq_coeff_bank_chk      active set changes only on a swap; history clear only on a
                        swap that changes SECTIONS
 bq_seq_chk             per engine the issued slots run b2 b1 a2 a1 b0 and sections
                        0.. last in order; a frame starts only at slot 0; swap_ok
                        only with advance and every engine between frames;
                        admission only at a frame boundary of engine 0 and only with
-                       advance; nothing issues while advance is low
+                       advance; nothing issues while advance is low; the final flag
+                       exactly on the slots of the last section of the last used
+                       engine, and its b0 slot ends the frame
 bq_engine_chk          pipeline registers hold without their load condition;
                        history changes only on a write or a clear; the forward path
                        is used only with G = 1 on an a1 slot

@@ -33,10 +33,15 @@ Model tests
   sets, random shifts and loud inputs that saturate;
 * section and output saturation flags; the history rules (kept on a swap
   that keeps SECTIONS, cleared when it changes);
-* the commit check: the specification's table at the defaults, every
-  (A1, A2) pair at BCOEFF = 4 and 6 and 20,000 random pairs at the defaults
-  against numpy's roots of z^2 + a1 z + a2; only sections below SECTIONS
-  checked, b and SHIFT never;
+* the commit check, each section at the scale of its own SHIFT (a1 =
+  A1/2^SHIFT, a2 = A2/2^SHIFT): the specification's table at the defaults
+  (SHIFT 0, 15, 16, 17, 18 and 19 .. 47, the field's ends included); every
+  (A1, A2) pair at BCOEFF = 4 and 6 at every SHIFT from 0 to BCOEFF + 2, and
+  4,000 random pairs at the defaults at each of SHIFT 0, F - 1, F, F + 1 and
+  BCOEFF, against numpy's roots of z^2 + a1 z + a2; the clamped scale
+  2^min(SHIFT, BCOEFF+1) gives the verdict of 2^SHIFT at every SHIFT below
+  BACC (every pair at BCOEFF = 4 and 6); only sections below SECTIONS
+  checked, b never; the register model's verdict follows the shadow SHIFT;
 * the float reference (see `Float reference`_) on butter, cheby1 and ellip
   designs at two sets, and the sosfilt sign convention of a1 and a2;
 * the high-Q section: a full-scale square wave saturates and zero input then
@@ -76,10 +81,16 @@ test_bq_regs.py             NSEC=3 L=2, narrow      edge-accurate scoreboard of 
                                                     clearing cycle wins
 test_bq_commit_check.py     NSEC=8 L=3 BCOEFF=24;   cycle-exact: CHECK for SECTIONS + 2 cycles after the start
                             NSEC=2 L=2 BCOEFF=4     cycle, rejection or SWAP_PENDING, cc_swap = pending and
-                                                    swap_ok, REJECTED held through a check and cleared by the
-                                                    swap, cc_group; last stable and first unstable A1/A2 in
-                                                    every section; unchecked sections past SECTIONS; every (A1,
-                                                    A2) pair at BCOEFF = 4; resets in CHECK and in SWAP_PENDING
+                            BACC=14                 swap_ok, REJECTED held through a check and cleared by the
+                                                    swap, cc_group; the verdict from the model at each section's
+                                                    regs_shadow_shift: last stable and first unstable A1/A2 and
+                                                    the field's corners in every section at SHIFT 0, F - 1, F,
+                                                    F + 1, BCOEFF, BCOEFF + 1 and BACC - 1 (the other sections
+                                                    at random SHIFTs); the same integers accepted at one SHIFT
+                                                    and rejected at the next lower one; unchecked sections past
+                                                    SECTIONS; every (A1, A2) pair at every SHIFT 0 .. 13 at
+                                                    BCOEFF = 4; random sets, SHIFTs and SECTIONS; resets in
+                                                    CHECK and in SWAP_PENDING
 test_bq_coeff_bank.py       NSEC=8 L=3              swap copies section s to engine s div G, place s mod G; read
                                                     ports per engine against the active bank for random issued
                                                     slots; used, last section, final engine, bank_g1,
@@ -102,18 +113,19 @@ test_bq_out.py              NSEC=L=3                round half up, saturation, s
 ==========================  ======================  ============================================================
 
 ``test_bq_seq.py`` also holds ``test_seq_final_every_slot`` in its own build
-(defaults): seq_final_s1 on every slot of the cascade's last section, as the
-unit interface describes it; the design sets it on the b0 slot only (see
-`Known issues`_).
+(defaults): seq_final_s1 on every slot of the cascade's last section (b2 to
+b0 of the last used engine), as the unit interface describes it.
 
 Top-level tests
 ===============
 
-``tests/bq/top/test_top.py`` (library ``tests/bq/top/bq_tb.py``) drives
+``tests/bq/top/test_top.py`` (library ``tests/bq/top/bq_tb.py``, built on the
+testbench routines every block shares, ``tests/lib/dsptb.py``) drives
 ``bq_top`` with cocotbext-axi: an AXI4-Lite master, an AXI4-Stream source
 whose pad bits above BIN carry random junk, and a sink. A monitor records
 every handshake of all five AXI4-Lite channels and both streams with its edge
-number, and the observation points ``seq_advance``, ``seq_admit``,
+number (a write executes on the edge its response is presented, and BRESP
+must hold until the B handshake), and the observation points ``seq_advance``, ``seq_admit``,
 ``seq_valid_s1``, ``seq_slot_s1`` and ``cc_swap`` (a swap only with advance,
 no admission with advance low). The scoreboard replays each reset epoch
 through the model with every swap placed at its sample index, compares every
@@ -123,6 +135,11 @@ Every test resets at its start and at least once mid-operation; the reset
 routine checks that every output goes idle at once, that the ready outputs
 stay low for the two edges of the reset synchroniser and are all high four
 edges after ``aresetn`` rises, and that no stale output follows.
+
+Random stable sets draw each section's poles and zeros at the scale of its
+own SHIFT (F, or F - 2 .. F + 2 where the test asks for random SHIFTs), so
+the commit check accepts them; a draw whose a1 or a2 does not fit the
+coefficient field at that scale is drawn again.
 
 For a commit while streaming the switch index s is searched in the
 specification's window c_w - 2 <= s <= c_r (c_w: samples accepted up to the
@@ -174,13 +191,19 @@ test_commit_while_m_axis_stalled   commit with a full, frozen pipeline: BUSY hel
                                    and COMMIT write SLVERR and nothing changes, STATUS writes
                                    OKAY, no swap until m_axis moves, then a clean switch; reset
                                    while BUSY
-test_commit_check_corners          last stable a2 (+-(2^F - 1)) and a1 (2^F + A2 - 1, -(2^F - 1))
-                                   accepted, first unstable rejected in a random section:
-                                   REJECTED = 1, shadow kept, the active set streams on; an
-                                   unstable last section rejects; an unstable section past
-                                   SECTIONS and extreme b and SHIFT accepted; REJECTED held
-                                   while the next check runs (BUSY and REJECTED read together
-                                   with the swap held by a stall) and cleared by the swap
+test_commit_check_corners          at SHIFT 0, F - 1, F, F + 1, BCOEFF, BCOEFF + 1 and BACC - 1
+                                   in a random section: last stable a2 (+-(2^SHIFT - 1)) and a1
+                                   (2^SHIFT + A2 - 1, -(2^SHIFT - 1), 0 at A2 = -(2^SHIFT - 1))
+                                   accepted, first unstable one LSB outside rejected, and the
+                                   field's corners, where they fit the field, each with the
+                                   model's verdict at that SHIFT (SHIFT 0: only A1 = A2 = 0):
+                                   REJECTED = 1, shadow kept, the last accepted corner set
+                                   streams bit-exact; A2 = -2^(F-1) accepted at SHIFT = F and
+                                   rejected at F - 1; an unstable last section rejects; an
+                                   unstable section past SECTIONS, extreme b and the field's
+                                   corner pair at SHIFT = BACC - 1 accepted; REJECTED held while
+                                   the next check runs (BUSY and REJECTED read together with the
+                                   swap held by a stall) and cleared by the swap
 test_error_responses               SLVERR and data 0 on every unmapped range (0x00C..0x03F,
                                    SHIFT and COEFF past NSEC, c = 5..7, 0x800, 0xFFC); STATUS
                                    bits 0 and 1 ignore writes; COMMIT reads 0; SECTIONS 0,
@@ -272,8 +295,8 @@ reset while streaming          aresetn falls with samples in flight or queued
 commit while streaming         a commit completes with the stream running
 swap keeps history             an accepted swap with SECTIONS unchanged
 swap clears history            an accepted swap that changes SECTIONS (NSEC > 1)
-accept at last stable          a set one LSB inside the triangle accepted
-reject at first unstable       a set on the triangle's edge rejected
+accept at last stable          a set one LSB inside the triangle (at its SHIFT) accepted
+reject at first unstable       a set on or outside the triangle's edge (at its SHIFT) rejected
 section saturation             a checked output saturated in a section round
 output saturation              a checked output saturated in the output round
 frame at SECTIONS = 1, NSEC    the rate and latency measured at S = 1 and S = NSEC
@@ -297,11 +320,3 @@ Not tested, and why
   index is bounded by the window of port events.
 * Gate-level, formal and coverage runs are separate targets and not part of
   this plan's tests.
-
-Known issues
-============
-
-* ``test_bq_seq_final_flag_sim`` (xfail): seq_final_s1 is set on the b0 slot
-  of the cascade's last section only; the unit interface says "the slot
-  belongs to the cascade's last section". No output is affected (only the
-  b0 result leaves the engine).

@@ -138,8 +138,8 @@ port                dir   width   notes
 aclk                in    1       the only clock
 aresetn             in    1       active low, asserted asynchronously
 s_axis_tvalid       in    1
-s_axis_tready       out   1       AND of flops only (buffer ready, RUN,
-                                  ENABLE)
+s_axis_tready       out   1       from a flop (loaded with the next cycle's
+                                  buffer room, RUN and ENABLE)
 s_axis_tdata        in    SW      sample in bits BIN-1:0; pad bits ignored
 s_axis_tlast        in    1       high on channel NCH-1
 m_axis_tvalid       out   1       from a flop
@@ -217,6 +217,17 @@ channel:
   (sticky). No sample is dropped: every sample is integrated into the state
   of the channel the counter gives it. NCH = 1: every sample is a frame and
   must carry TLAST.
+
+Per-channel state is addressed, not rotated: each integrator keeps one word
+per channel and each comb D words per channel, and a sample reads and writes
+the words of its own channel, selected by the registered channel index that
+travels with it (``frm_chan_s1`` and its copies down the chain). A rotating
+register set would present the next channel's word at a fixed tap instead.
+Addressing is chosen for two reasons: an early TLAST restarts the channel
+count at 0 with no dead cycle (the next sample simply addresses word 0,
+where a ring would first have to turn round to channel 0), and only one
+state word per stage changes per sample (a ring moves all NCH words every
+sample), which is the low-power choice.
 
 The decimation counter counts completed frames 0..R-1 from the enable. A
 frame whose count is R-1 is a decimating frame: when it ends, the per-channel
@@ -335,11 +346,27 @@ the input buffer keeps accepting until both its entries are full, then drops
 s_axis_tready. m_axis backpressure therefore stalls s_axis, and nothing is
 dropped or duplicated.
 
+Input stage. ``s_axis_tready`` is a single flop of ``cic_frame``, so no
+gate sits between a flop and the port. Its D input is the AND of three next
+values: the room in the input buffer after the edge (the buffer's in_ready
+is "fewer than two entries"; it is full after the edge when it holds two
+entries and none is admitted, or holds one, takes one and admits none), the
+RUN state after the edge (the sequence's next state) and ENABLE after the
+edge (``regs_enable_nxt`` from ``cic_regs``, decoded from the register
+port's flops). It therefore equals, in every cycle, the buffer's in_ready
+AND ENABLED (an assertion of ``cic_frame_chk``), and the port timing is that
+of those two: s_axis_tready rises with ENABLED two edges after
+the edge that executes ENABLE = 1 (given a drained pipeline), falls on the
+edge that executes ENABLE = 0, and falls and rises with the buffer's room.
+The buffer pushes on the s_axis handshake (``s_axis_tvalid`` and
+``s_axis_tready``).
+
 =============  ==============  =====================================  ======================================  ========
 stage          unit            work                                   registers and their load condition      suffix
 =============  ==============  =====================================  ======================================  ========
-input          cic_frame       2-entry s_axis buffer, {TLAST, tdata}  entry data: on a push, or when a pop    --
-               (dsp_skid_buf)                                         moves the second entry forward
+input          cic_frame       2-entry s_axis buffer, {TLAST,         entry data: on a push, or when a pop    --
+               (dsp_skid_buf)  tdata}; s_axis_tready from its flop    moves the second entry forward;
+                                                                      s_axis_tready: every edge (control)
 admit          cic_frame       channel, decimation and TLAST check,   sample, channel: on admission           _s1
                                BIN = 1 mapping                        (advance, buffer valid, not held off)
 integrate k    cic_integrator  state[channel] + input, k = 1..ORDER   state word of the channel and stage     _s1 in
@@ -428,11 +455,18 @@ cic_top
 cic_regs
    AXI4-Lite ports (through ``dsp_axil_slave``); in ``frm_enabled``,
    ``frm_frame_err`` (one-cycle pulse), ``rnd_sat`` (one-cycle pulse); out
-   ``regs_enable``, ``regs_rate[RW]``, ``regs_shift[SHW]``, all from flops.
+   ``regs_enable``, ``regs_rate[RW]``, ``regs_shift[SHW]``, all from flops,
+   and ``regs_enable_nxt``, the value ``regs_enable`` takes on the next edge
+   (the D input of its flop: a CTRL write with byte 0 strobed in the cycle of
+   its register-port strobe sets it to bit 0 of the data, otherwise it is
+   ``regs_enable``), decoded from the register port's flops.
 
 cic_frame
-   s_axis ports (it holds the input ``dsp_skid_buf``), ``regs_enable``,
-   ``regs_rate``, ``rnd_valid_r2``, ``outbuf_ready``. Out: ``frm_advance``;
+   s_axis ports (it holds the input ``dsp_skid_buf``; ``s_axis_tready``
+   from a flop, see `Pipeline`_), ``regs_enable``, ``regs_enable_nxt``
+   (contract: ``regs_enable`` on each edge takes the value
+   ``regs_enable_nxt`` had before it), ``regs_rate``, ``rnd_valid_r2``,
+   ``outbuf_ready``. Out: ``frm_advance``;
    ``frm_clear`` (the CLEAR cycle, from a flop); ``frm_enabled``;
    ``frm_frame_err``; the admitted sample ``frm_valid_s1``,
    ``frm_chan_s1[CW]``, ``frm_data_s1[BREG]`` (sign-extended); and
@@ -501,7 +535,9 @@ cic_regs_chk             RATE changes only while ENABLE = 0 and stays in 2..RMAX
                          stays in 0..BREG-1; sticky bits set only by their event, cleared
                          only by a write
 cic_frame_chk            channel counter below NCH, decimation counter below R; admission
-                         only with advance; tready low while not enabled; clear only from
+                         only with advance; tready low while not enabled, and in every
+                         cycle equal to the buffer's in_ready AND ENABLED;
+                         ``regs_enable`` follows ``regs_enable_nxt``; clear only from
                          a drained IDLE; snapshot strobes at least NCH cycles apart
 cic_integrator_chk       the state words and the output change only on advance with a
                          valid input, or on clear; only the addressed word changes; the

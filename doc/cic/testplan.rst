@@ -100,13 +100,19 @@ file                         checks                                       parame
                              stays set, partial strobes, outputs          (RATE field wider
                              change exactly on the write's execution      than 2..RMAX)
                              edge, random traffic
-``test_cic_frame.py``        advance, tready, ENABLED two edges after     ORDER 2, RMAX 5,
-                             the enable, the CLEAR cycle, RATE latched,   BIN 5 (pad bits),
-                             admission, channel and decimation            NCH 3
+``test_cic_frame.py``        advance, tready (the buffer's room AND       ORDER 2, RMAX 5,
+                             ENABLED, every cycle), ENABLED two edges     BIN 5 (pad bits),
+                             after the enable, the CLEAR cycle, RATE      NCH 3
+                             latched, admission, channel and decimation
                              counters, FRAME_ERR pulse, hold-off of
                              decimating frames closer than NCH, snapshot
                              strobe ORDER stages behind admission, drain
-                             (a start waits), disable with a full buffer
+                             (a start waits), disable with a full buffer;
+                             regs_enable_nxt driven one cycle ahead of
+                             regs_enable (its contract); tready from a
+                             flop: in a quarter of the cycles every
+                             input is flipped and restored between the
+                             edges and tready must not move
 ``test_cic_integrator.py``   per-channel add and wrap, clear, hold,       ORDER 6, D 2,
                              words of other channels untouched            RMAX 4096, BIN 16,
                                                                           NCH 5 (BREG 94)
@@ -124,14 +130,17 @@ file                         checks                                       parame
 Top-level tests
 ===============
 
-``tests/cic/top/test_top.py`` (library ``tests/cic/top/cic_tb.py``) drives
+``tests/cic/top/test_top.py`` (library ``tests/cic/top/cic_tb.py``, built on
+the testbench routines every block shares, ``tests/lib/dsptb.py``) drives
 ``cic_top`` with cocotbext-axi: an AXI4-Lite master (a hand-driven bus for
 channel order and strobe patterns), an AXI4-Stream source whose pad bits
 carry random junk, and a sink. A monitor records every handshake of both
 streams and all five AXI4-Lite channels with its edge number, marks each
 write's execution edge (BVALID rising), predicts every BRESP from the
 register model, and checks that s_axis_tready is low whenever CTRL.ENABLE is
-0. The scoreboard splits the accepted samples into enabled runs (each
+0 (from the edge that executes ENABLE = 0 on) and that in every run it rises
+on the edge ENABLED rises (a run starts with an empty input buffer). The
+scoreboard splits the accepted samples into enabled runs (each
 begins at an executed 0 -> 1 write of ENABLE), replays each run through a
 fresh model (state zero at the enable), and matches every output word bit
 for bit, its TLAST (channel NCH-1) and its sign extension included. Each
@@ -179,7 +188,9 @@ test_disable_reenable       disable mid-frame: no sample accepted after the writ
                             abandoned; re-enable (tready two edges after the write) clears
                             every integrator and comb; disable and enable back to back; a
                             start while m_axis holds the pipeline keeps ENABLED at 0 until
-                            it drains
+                            it drains; at full rate with m_axis free, tready stays high from
+                            its rise to the disabling write's execution edge and falls
+                            exactly on it
 test_rate_changes           RATE SLVERR while ENABLE = 1 (any value, any strobe) and out of
                             range (0, 1, RMAX+1, bits above the field); R = RMAX, 2 and random
                             values take effect at the next enable

@@ -1,7 +1,8 @@
 // Commit check of the biquad cascade: on a commit start, walks the shadow sections 0..SECTIONS-1
-// one a cycle and applies the second-order stability triangle |a2| < 1, |a1| < 1 + a2 in exact
-// integers; an unstable section rejects the set, a stable set waits for an output boundary and
-// swaps. A two-stage walk (select a section's a1 and a2, then compare) keeps each stage short.
+// one a cycle and applies the second-order stability triangle at each section's own scale
+// 2^SHIFT[s] (|A2| < 2^SHIFT, |A1| < 2^SHIFT + A2) in exact integers; an unstable section rejects
+// the set, a stable set waits for an output boundary and swaps. A two-stage walk (select a
+// section's a1, a2 and decoded 2^SHIFT, then compare) keeps each stage short.
 module bq_commit_check #(
     parameter NSEC   = 4,   // sections built
     parameter BIN    = 16,  // input sample width, signed
@@ -11,17 +12,18 @@ module bq_commit_check #(
     parameter BOUT   = 16,  // output sample width, signed
     parameter L      = 1    // MAC engines
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     regs_commit_start,
-    input  wire [NSEC*5*BCOEFF-1:0] regs_shadow_coeff,
-    input  wire [              3:0] regs_shadow_sections,
-    input  wire                     seq_swap_ok,
-    output wire                     cc_busy,
-    output reg                      cc_rejected,
-    output wire                     cc_pending,
-    output wire                     cc_swap,
-    output reg  [              3:0] cc_group
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         regs_commit_start,
+    input  wire [    NSEC*5*BCOEFF-1:0] regs_shadow_coeff,
+    input  wire [NSEC*$clog2(BACC)-1:0] regs_shadow_shift,
+    input  wire [                  3:0] regs_shadow_sections,
+    input  wire                         seq_swap_ok,
+    output wire                         cc_busy,
+    output reg                          cc_rejected,
+    output wire                         cc_pending,
+    output wire                         cc_swap,
+    output reg  [                  3:0] cc_group
 );
 
   `include "bq_params.vh"
@@ -32,19 +34,27 @@ module bq_commit_check #(
   localparam [CC_STATE_W-1:0] SWAP_PENDING = 2'd2;  // accepted, waiting for an output boundary
 
   localparam CC_IDX_W = BQ_SECIDX_W;
-  localparam CC_CMP_W = BCOEFF + 2;  // |a1| (BCOEFF+1 bits) and 2^F + a2, signed
-  localparam [CC_CMP_W-1:0] CC_ONE = {{(CC_CMP_W - 1) {1'b0}}, 1'b1} << BQ_FRAC;  // 2^F, 1.0
+  // The scale 2^SHIFT as a one-hot word: bit k for SHIFT = k up to BCOEFF, and the top bit,
+  // 2^(BCOEFF+1), for every larger SHIFT. From SHIFT = BCOEFF+1 on every stored pair lies
+  // inside the triangle, so the clamp gives the exact verdict (specification, "Commit check and
+  // swap").
+  localparam CC_POW_W = BCOEFF + 2;
+  localparam CC_POW_TOP = BCOEFF + 1;  // the clamped exponent
+  localparam [7:0] CC_POW_CLAMP = CC_POW_TOP[7:0];
+  // |A1| <= 2^(BCOEFF-1) and 2^SHIFT + A2 < 2^(BCOEFF+2): BCOEFF+3 signed bits hold both.
+  localparam CC_CMP_W = BCOEFF + 3;
 
   reg  [CC_STATE_W-1:0] cc_state;
   reg  [CC_STATE_W-1:0] cc_state_next;
   reg                   cc_rejected_next;
 
-  // Walk registers: next section, all selected, selected pair valid, the pair, any unstable.
+  // Walk registers: next section, all selected, selected set valid, the set, any unstable.
   reg  [  CC_IDX_W-1:0] cc_idx;
   reg                   cc_select_done;
   reg                   cc_pair_valid;
   reg  [    BCOEFF-1:0] cc_a1;
   reg  [    BCOEFF-1:0] cc_a2;
+  reg  [  CC_POW_W-1:0] cc_pow;
   reg                   cc_unstable_any;
 
   wire                  cc_checking = (cc_state == CHECK);
@@ -63,39 +73,56 @@ module bq_commit_check #(
   wire cc_unused_last_sec = &{1'b0, cc_last_sec};  // bits above the index are 0
 
   // ---------------------------------------------------------------------------
-  // Stage 1: select a1 and a2 of section cc_idx on the registered index.
+  // Stage 1: select a1, a2 and SHIFT of section cc_idx on the registered index;
+  // SHIFT is decoded into the one-hot 2^SHIFT (clamped), so no shifter sits in
+  // front of the compare.
   // ---------------------------------------------------------------------------
   wire [BCOEFF-1:0] cc_a1_word[0:NSEC-1];
   wire [BCOEFF-1:0] cc_a2_word[0:NSEC-1];
+  wire [BQ_SHW-1:0] cc_shift_word[0:NSEC-1];
 
   genvar sec_idx;
   generate
     for (sec_idx = 0; sec_idx < NSEC; sec_idx = sec_idx + 1) begin : g_pair
       assign cc_a1_word[sec_idx] = regs_shadow_coeff[(sec_idx*BQ_NCOEF+BQ_C_A1)*BCOEFF+:BCOEFF];
       assign cc_a2_word[sec_idx] = regs_shadow_coeff[(sec_idx*BQ_NCOEF+BQ_C_A2)*BCOEFF+:BCOEFF];
+      assign cc_shift_word[sec_idx] = regs_shadow_shift[sec_idx*BQ_SHW+:BQ_SHW];
     end
   endgenerate
+
+  wire [  BQ_SHW-1:0] cc_shift_sel = cc_shift_word[cc_idx];
+  wire [         7:0] cc_shift_wide = {{(8 - BQ_SHW) {1'b0}}, cc_shift_sel};
+  wire [CC_POW_W-1:0] cc_pow_dec;
+
+  genvar pow_idx;
+  generate
+    for (pow_idx = 0; pow_idx < CC_POW_TOP; pow_idx = pow_idx + 1) begin : g_pow
+      localparam [7:0] POW_K = pow_idx;
+      assign cc_pow_dec[pow_idx] = (cc_shift_wide == POW_K);
+    end
+  endgenerate
+  assign cc_pow_dec[CC_POW_TOP] = (cc_shift_wide >= CC_POW_CLAMP);
 
   // Operand registers: qualified by cc_pair_valid, so no reset.
   always @(posedge clk) begin
     if (cc_select) begin
-      cc_a1 <= cc_a1_word[cc_idx];
-      cc_a2 <= cc_a2_word[cc_idx];
+      cc_a1  <= cc_a1_word[cc_idx];
+      cc_a2  <= cc_a2_word[cc_idx];
+      cc_pow <= cc_pow_dec;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: the triangle, exactly. With F fraction bits, |a2| < 1 is
-  // -2^F < A2 < 2^F, and |a1| < 1 + a2 is |A1| < 2^F + A2. |A1| reaches 2^(F+1)
-  // (BCOEFF+1 bits unsigned) and 2^F + A2 lies in (-2^F, 2^(F+1)): BCOEFF+2
-  // signed bits hold both.
+  // Stage 2: the triangle, exactly, at the section's scale P = 2^SHIFT: |a2| < 1
+  // is -P < A2 < P, and |a1| < 1 + a2 is |A1| < P + A2. |A1| and P + A2 are
+  // formed side by side and then compared: two adds of CC_CMP_W bits in series.
   // ---------------------------------------------------------------------------
-  wire signed [CC_CMP_W-1:0] cc_a1_ext = {{2{cc_a1[BCOEFF-1]}}, cc_a1};
-  wire signed [CC_CMP_W-1:0] cc_a2_ext = {{2{cc_a2[BCOEFF-1]}}, cc_a2};
-  wire signed [CC_CMP_W-1:0] cc_one = CC_ONE;
+  wire signed [CC_CMP_W-1:0] cc_a1_ext = {{(CC_CMP_W - BCOEFF) {cc_a1[BCOEFF-1]}}, cc_a1};
+  wire signed [CC_CMP_W-1:0] cc_a2_ext = {{(CC_CMP_W - BCOEFF) {cc_a2[BCOEFF-1]}}, cc_a2};
+  wire signed [CC_CMP_W-1:0] cc_pow_ext = {{(CC_CMP_W - CC_POW_W) {1'b0}}, cc_pow};
   wire signed [CC_CMP_W-1:0] cc_a1_abs = cc_a1[BCOEFF-1] ? -cc_a1_ext : cc_a1_ext;
-  wire signed [CC_CMP_W-1:0] cc_tri_bound = cc_one + cc_a2_ext;
-  wire cc_a2_ok = (cc_a2_ext < cc_one) && (cc_a2_ext > -cc_one);
+  wire signed [CC_CMP_W-1:0] cc_tri_bound = cc_pow_ext + cc_a2_ext;
+  wire cc_a2_ok = (cc_a2_ext < cc_pow_ext) && (cc_a2_ext > -cc_pow_ext);
   wire cc_a1_ok = (cc_a1_abs < cc_tri_bound);
   wire cc_unstable = !(cc_a2_ok && cc_a1_ok);
 

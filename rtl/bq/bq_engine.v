@@ -363,6 +363,8 @@ module bq_engine #(
   wire [BDATA-1:0] eng_y_next_s5 = eng_fits_s5 ? eng_shifted_s5[BDATA-1:0] :
       (eng_shifted_s5[BQ_ACC_W-1] ? ENG_Y_MIN : ENG_Y_MAX);
   wire eng_result_s5 = eng_valid_s5 && eng_last_s5;  // the section's sum is complete
+  // The sequencer's final flag marks every slot of the cascade's last section; only its b0
+  // slot carries the section output, so the cascade output is flagged with eng_result_s5.
 
   reg eng_sat_s6;
 

@@ -1,7 +1,8 @@
 // Slot sequencer of the biquad cascade: admission of a sample from the input buffer, per engine
 // the slot counters (five slots a section, b2 b1 a2 a1 b0, over the engine's sections), the
 // chaining of frames from engine to engine, the global advance for backpressure and the output
-// boundary for the bank swap, with the admission hold that drains the cascade for it.
+// boundary for the bank swap, with the admission hold that drains the cascade for it. The final
+// flag marks every slot of the cascade's last section.
 module bq_seq #(
     parameter NSEC   = 4,   // sections built
     parameter BIN    = 16,  // input sample width, signed
@@ -33,7 +34,7 @@ module bq_seq #(
     output reg  [                                              L-1:0] seq_valid_s1,
     output reg  [L*((((NSEC+L-1)/L)>1)?$clog2((NSEC+L-1)/L) : 1)-1:0] seq_sec_s1,
     output reg  [                                            L*3-1:0] seq_slot_s1,
-    output reg  [                                              L-1:0] seq_final_s1
+    output wire [                                              L-1:0] seq_final_s1
 );
 
   `include "bq_params.vh"
@@ -152,14 +153,18 @@ module bq_seq #(
           seq_sec_s1[eng_idx*BQ_GW+:BQ_GW]          <= SEQ_SEC_FIRST;
           seq_slot_s1[eng_idx*BQ_SLOT_W+:BQ_SLOT_W] <= BQ_SLOT_B2;
           seq_last_s1[eng_idx]                      <= 1'b0;
-          seq_final_s1[eng_idx]                     <= 1'b0;
         end else if (seq_issue[eng_idx]) begin
           seq_sec_s1[eng_idx*BQ_GW+:BQ_GW]          <= seq_sec;
           seq_slot_s1[eng_idx*BQ_SLOT_W+:BQ_SLOT_W] <= seq_slot;
           seq_last_s1[eng_idx]                      <= seq_frame_end;
-          seq_final_s1[eng_idx]                     <= seq_frame_end && bank_eng_final[eng_idx];
         end
       end
+
+      // The issued slot belongs to the cascade's last section: every slot of it, not only b0.
+      // Looked up, like the coefficient, from the registered slot in the active bank, so a slot
+      // issued on the swap edge is judged by the set it runs with.
+      assign seq_final_s1[eng_idx] = bank_eng_final[eng_idx] &&
+          (seq_sec_s1[eng_idx*BQ_GW+:BQ_GW] == seq_last_sec);
     end
   endgenerate
 

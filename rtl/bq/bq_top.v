@@ -214,6 +214,7 @@ module bq_top #(
       .rst_n               (rst_n),
       .regs_commit_start   (regs_commit_start),
       .regs_shadow_coeff   (regs_shadow_coeff),
+      .regs_shadow_shift   (regs_shadow_shift),
       .regs_shadow_sections(regs_shadow_sections),
       .seq_swap_ok         (seq_swap_ok),
       .cc_busy             (cc_busy),

@@ -1,6 +1,7 @@
 // Stream control of the CIC decimator: the s_axis input buffer, admission under the pipeline's
 // advance, the channel and decimation counters with the TLAST check, the snapshot strobe at the
 // end of every decimating frame, and the IDLE / CLEAR / RUN sequence of enable, drain and clear.
+// s_axis_tready is one flop, loaded with the buffer room, RUN and ENABLE of the next cycle.
 module cic_frame #(
     parameter ORDER = 5,   // integrator and comb stages
     parameter D     = 1,   // differential delay of the combs
@@ -16,6 +17,7 @@ module cic_frame #(
     s_axis_tdata,
     s_axis_tlast,
     regs_enable,
+    regs_enable_nxt,
     regs_rate,
     rnd_valid_r2,
     outbuf_ready,
@@ -35,11 +37,12 @@ module cic_frame #(
   input wire rst_n;
   // AXI4-Stream sample input
   input wire s_axis_tvalid;
-  output wire s_axis_tready;
+  output reg s_axis_tready;
   input wire [CIC_SW-1:0] s_axis_tdata;
   input wire s_axis_tlast;
-  // register file
+  // register file: ENABLE, and the value it takes on the next edge
   input wire regs_enable;
+  input wire regs_enable_nxt;
   input wire [CIC_RW-1:0] regs_rate;
   // output side: result held in the round stage, room in the output buffer
   input wire rnd_valid_r2;
@@ -99,12 +102,13 @@ module cic_frame #(
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Input buffer. It takes samples only while enabled; s_axis_tready is its
-  // ready flop ANDed with the enable state, so no input reaches it.
+  // Input buffer. It takes samples only on an s_axis handshake; s_axis_tready
+  // is a flop of its own (below), high exactly when the buffer has room and the
+  // unit is enabled.
   // ---------------------------------------------------------------------------
   assign frm_enabled = frm_state[1] && regs_enable;
-  assign s_axis_tready = frm_inbuf_ready && frm_enabled;
-  assign frm_clear = frm_state[0];
+  assign frm_clear   = frm_state[0];
+  wire frm_push = s_axis_tvalid && s_axis_tready;
 
   // Every stage moves unless the round stage holds a result the output buffer cannot take.
   assign frm_advance = !(rnd_valid_r2 && !outbuf_ready);
@@ -123,7 +127,7 @@ module cic_frame #(
   ) u_in_buf (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s_axis_tvalid && frm_enabled),
+      .in_valid (frm_push),
       .in_ready (frm_inbuf_ready),
       .in_data  ({s_axis_tlast, s_axis_tdata[BIN-1:0]}),
       .out_valid(frm_head_valid),
@@ -160,6 +164,24 @@ module cic_frame #(
       frm_state <= FRM_IDLE;
     end else begin
       frm_state <= frm_state_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // s_axis_tready from one flop: the room in the input buffer after this edge
+  // (dsp_skid_buf: in_ready is fewer than two entries; the buffer is full after
+  // the edge if it holds two and none leaves, or one, one arrives and none
+  // leaves), RUN after this edge and ENABLE after this edge. It therefore
+  // equals, in every cycle, the buffer's in_ready AND ENABLED.
+  // ---------------------------------------------------------------------------
+  wire frm_inbuf_ready_nxt = !(frm_head_valid && !frm_admit && (!frm_inbuf_ready || frm_push));
+  wire frm_tready_nxt = frm_inbuf_ready_nxt && regs_enable_nxt && (frm_state_nxt == FRM_RUN);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axis_tready <= 1'b0;
+    end else begin
+      s_axis_tready <= frm_tready_nxt;
     end
   end
 

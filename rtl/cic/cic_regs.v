@@ -34,6 +34,7 @@ module cic_regs #(
     frm_frame_err,
     rnd_sat,
     regs_enable,
+    regs_enable_nxt,
     regs_rate,
     regs_shift
 );
@@ -67,8 +68,9 @@ module cic_regs #(
   input wire frm_enabled;
   input wire frm_frame_err;
   input wire rnd_sat;
-  // control fields
+  // control fields; regs_enable_nxt is the value regs_enable takes on the next edge
   output reg regs_enable;
+  output wire regs_enable_nxt;
   output reg [CIC_RW-1:0] regs_rate;
   output reg [CIC_SHW-1:0] regs_shift;
 
@@ -191,6 +193,10 @@ module cic_regs #(
   wire regs_clear_sat = regs_wr_ok && regs_wr_status && regs_byte0 && reg_wr_data[CIC_STATUS_SAT];
   wire regs_clear_frame_err = regs_wr_ok && regs_wr_status && regs_byte0 &&
       reg_wr_data[CIC_STATUS_FRAME_ERR];
+  // A CTRL write is never refused. The next ENABLE goes out as well, decoded from the register
+  // port's flops, so that the stream control can register s_axis_tready one edge ahead.
+  wire regs_enable_wr = reg_wr_en && regs_wr_ctrl && regs_byte0;
+  assign regs_enable_nxt = regs_enable_wr ? reg_wr_data[CIC_CTRL_ENABLE] : regs_enable;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,9 +206,7 @@ module cic_regs #(
       regs_sat       <= 1'b0;
       regs_frame_err <= 1'b0;
     end else begin
-      if (regs_wr_ok && regs_wr_ctrl && regs_byte0) begin
-        regs_enable <= reg_wr_data[CIC_CTRL_ENABLE];
-      end
+      regs_enable <= regs_enable_nxt;
       if (regs_wr_ok && regs_wr_rate) begin
         regs_rate <= regs_rate_merged[CIC_RW-1:0];
       end

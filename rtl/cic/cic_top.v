@@ -84,6 +84,7 @@ module cic_top #(
   wire                          rst_n;  // synchronised reset
 
   wire                          regs_enable;
+  wire                          regs_enable_nxt;
   wire [            CIC_RW-1:0] regs_rate;
   wire [           CIC_SHW-1:0] regs_shift;
 
@@ -155,33 +156,34 @@ module cic_top #(
       .BOUT (BOUT),
       .NCH  (NCH)
   ) u_regs (
-      .clk           (aclk),
-      .rst_n         (rst_n),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
-      .s_axil_awaddr (s_axil_awaddr),
-      .s_axil_awprot (s_axil_awprot),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
-      .s_axil_wdata  (s_axil_wdata),
-      .s_axil_wstrb  (s_axil_wstrb),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
-      .s_axil_araddr (s_axil_araddr),
-      .s_axil_arprot (s_axil_arprot),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .frm_enabled   (frm_enabled),
-      .frm_frame_err (frm_frame_err),
-      .rnd_sat       (rnd_sat),
-      .regs_enable   (regs_enable),
-      .regs_rate     (regs_rate),
-      .regs_shift    (regs_shift)
+      .clk            (aclk),
+      .rst_n          (rst_n),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (s_axil_awprot),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (s_axil_arprot),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .frm_enabled    (frm_enabled),
+      .frm_frame_err  (frm_frame_err),
+      .rnd_sat        (rnd_sat),
+      .regs_enable    (regs_enable),
+      .regs_enable_nxt(regs_enable_nxt),
+      .regs_rate      (regs_rate),
+      .regs_shift     (regs_shift)
   );
 
   cic_frame #(
@@ -192,24 +194,25 @@ module cic_top #(
       .BOUT (BOUT),
       .NCH  (NCH)
   ) u_frame (
-      .clk          (aclk),
-      .rst_n        (rst_n),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tlast (s_axis_tlast),
-      .regs_enable  (regs_enable),
-      .regs_rate    (regs_rate),
-      .rnd_valid_r2 (rnd_valid_r2),
-      .outbuf_ready (outbuf_ready),
-      .frm_advance  (frm_advance),
-      .frm_clear    (frm_clear),
-      .frm_enabled  (frm_enabled),
-      .frm_frame_err(frm_frame_err),
-      .frm_valid_s1 (frm_valid_s1),
-      .frm_chan_s1  (frm_chan_s1),
-      .frm_data_s1  (frm_data_s1),
-      .frm_snap_en  (frm_snap_en)
+      .clk            (aclk),
+      .rst_n          (rst_n),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .s_axis_tdata   (s_axis_tdata),
+      .s_axis_tlast   (s_axis_tlast),
+      .regs_enable    (regs_enable),
+      .regs_enable_nxt(regs_enable_nxt),
+      .regs_rate      (regs_rate),
+      .rnd_valid_r2   (rnd_valid_r2),
+      .outbuf_ready   (outbuf_ready),
+      .frm_advance    (frm_advance),
+      .frm_clear      (frm_clear),
+      .frm_enabled    (frm_enabled),
+      .frm_frame_err  (frm_frame_err),
+      .frm_valid_s1   (frm_valid_s1),
+      .frm_chan_s1    (frm_chan_s1),
+      .frm_data_s1    (frm_data_s1),
+      .frm_snap_en    (frm_snap_en)
   );
 
   genvar stage_idx;

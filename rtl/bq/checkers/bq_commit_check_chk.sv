@@ -1,6 +1,7 @@
 // Checker of bq_commit_check: the swap only while SWAP_PENDING with swap_ok; BUSY while a check
-// or a swap is pending; the verdict changes only at the end of a check or on a swap; the check
-// takes SECTIONS + 2 cycles; the group is ceil(SECTIONS/L) of the checked set.
+// or a swap is pending; the verdict changes only at the end of a check or on a swap and equals
+// the stability triangle at each section's SHIFT, recomputed here at full width; the check takes
+// SECTIONS + 2 cycles; the group is ceil(SECTIONS/L) of the checked set.
 `default_nettype none  // a misspelt bind connection must not become an implicit net
 module bq_commit_check_chk #(
     parameter int NSEC   = 4,
@@ -14,6 +15,8 @@ module bq_commit_check_chk #(
     clk,
     rst_n,
     regs_commit_start,
+    regs_shadow_coeff,
+    regs_shadow_shift,
     regs_shadow_sections,
     seq_swap_ok,
     cc_busy,
@@ -30,6 +33,8 @@ module bq_commit_check_chk #(
   input logic clk;
   input logic rst_n;
   input logic regs_commit_start;
+  input logic [NSEC*BQ_NCOEF*BCOEFF-1:0] regs_shadow_coeff;
+  input logic [NSEC*BQ_SHW-1:0] regs_shadow_shift;
   input logic [3:0] regs_shadow_sections;
   input logic seq_swap_ok;
   input logic cc_busy;
@@ -49,6 +54,8 @@ module bq_commit_check_chk #(
   localparam logic [1:0] IDLE = 2'd0;
   localparam logic [1:0] CHECK = 2'd1;
   localparam logic [1:0] SWAP_PENDING = 2'd2;
+  // Reference width: 2^SHIFT reaches 2^(BACC-1) <= 2^63, plus A2 and a sign.
+  localparam int REF_W = 72;
 
   // Cycles spent in CHECK, counted by the checker.
   logic [4:0] chk_check_cycles;
@@ -63,6 +70,29 @@ module bq_commit_check_chk #(
   end
 
   wire [3:0] chk_group = 4'((int'(regs_shadow_sections) + L - 1) / L);
+
+  // The verdict from the specification's rule, with no clamp: every section below SECTIONS has
+  // |A2| < 2^SHIFT and |A1| < 2^SHIFT + A2, in REF_W-bit integers.
+  logic chk_stable_set;
+  always_comb begin
+    logic signed [REF_W-1:0] ref_a1;
+    logic signed [REF_W-1:0] ref_a2;
+    logic signed [REF_W-1:0] ref_abs1;
+    logic signed [REF_W-1:0] ref_abs2;
+    logic signed [REF_W-1:0] ref_pow;
+    chk_stable_set = 1'b1;
+    for (int sec = 0; sec < NSEC; sec++) begin
+      ref_a1   = REF_W'($signed(regs_shadow_coeff[(sec*BQ_NCOEF+BQ_C_A1)*BCOEFF+:BCOEFF]));
+      ref_a2   = REF_W'($signed(regs_shadow_coeff[(sec*BQ_NCOEF+BQ_C_A2)*BCOEFF+:BCOEFF]));
+      ref_abs1 = (ref_a1 < 0) ? -ref_a1 : ref_a1;
+      ref_abs2 = (ref_a2 < 0) ? -ref_a2 : ref_a2;
+      ref_pow  = REF_W'(1) <<< regs_shadow_shift[sec*BQ_SHW+:BQ_SHW];
+      if (sec < int'(regs_shadow_sections) && !(ref_abs2 < ref_pow && ref_abs1 < ref_pow + ref_a2))
+      begin
+        chk_stable_set = 1'b0;
+      end
+    end
+  end
 
   a_state_legal :
   assert property (cc_state == IDLE || cc_state == CHECK || cc_state == SWAP_PENDING)
@@ -90,6 +120,14 @@ module bq_commit_check_chk #(
   ) == CHECK && cc_walk_end |-> int'(chk_check_cycles) == int'(regs_shadow_sections) + 1)
   else $error("bq_commit_check: the walk did not take SECTIONS + 2 cycles");
 
+  a_accept_stable :
+  assert property (cc_walk_end && chk_stable_set |=> cc_state == SWAP_PENDING)
+  else $error("bq_commit_check: a set stable at every section's SHIFT was rejected");
+
+  a_reject_unstable :
+  assert property (cc_walk_end && !chk_stable_set |=> cc_state == IDLE && cc_rejected)
+  else $error("bq_commit_check: a set unstable at some section's SHIFT was accepted");
+
   a_rejected_changes :
   assert property ($changed(cc_rejected) |-> $past(cc_walk_end || cc_swap))
   else $error("bq_commit_check: REJECTED changed outside the end of a check or a swap");
@@ -111,6 +149,15 @@ module bq_commit_check_chk #(
   c_swap_waits :
   cover property (cc_pending && !seq_swap_ok);
 
+  // A commit decided at a SHIFT other than F, each way.
+  c_accept_shift_not_f :
+  cover property (cc_walk_end && chk_stable_set &&
+                  regs_shadow_shift[BQ_SHW-1:0] != BQ_SHW'(BQ_FRAC));
+
+  c_reject_shift_not_f :
+  cover property (cc_walk_end && !chk_stable_set &&
+                  regs_shadow_shift[BQ_SHW-1:0] != BQ_SHW'(BQ_FRAC));
+
 endmodule
 
 bind bq_commit_check bq_commit_check_chk #(
@@ -125,6 +172,8 @@ bind bq_commit_check bq_commit_check_chk #(
     .clk                 (clk),
     .rst_n               (rst_n),
     .regs_commit_start   (regs_commit_start),
+    .regs_shadow_coeff   (regs_shadow_coeff),
+    .regs_shadow_shift   (regs_shadow_shift),
     .regs_shadow_sections(regs_shadow_sections),
     .seq_swap_ok         (seq_swap_ok),
     .cc_busy             (cc_busy),

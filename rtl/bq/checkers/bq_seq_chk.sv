@@ -1,6 +1,7 @@
 // Checker of bq_seq: per engine the issued slots run b2 b1 a2 a1 b0 and the sections in order,
 // a frame starts only at its first slot and, once started, issues on every advancing cycle;
-// nothing issues while frozen; admission and the swap only at an output boundary.
+// nothing issues while frozen; admission and the swap only at an output boundary; the final
+// flag on every slot of the cascade's last section.
 `default_nettype none  // a misspelt bind connection must not become an implicit net
 module bq_seq_chk #(
     parameter int NSEC   = 4,
@@ -160,11 +161,24 @@ module bq_seq_chk #(
       assert property (!bank_eng_used[eng_idx] && !seq_mid[eng_idx] |-> !seq_issue[eng_idx])
       else $error("bq_seq: engine %0d without sections started a frame", eng_idx);
 
-      a_final_on_b0 :
-      assert property (seq_valid_s1[eng_idx] && seq_final_s1[eng_idx] |->
-                       seq_slot_s1[eng_idx*BQ_SLOT_W+:BQ_SLOT_W] == BQ_SLOT_B0 &&
+      a_final_section :
+      assert property (seq_valid_s1[eng_idx] |-> seq_final_s1[eng_idx] ==
+                       (bank_eng_final[eng_idx] && seq_sec_s1[eng_idx*BQ_GW+:BQ_GW] ==
+                        bank_eng_last_sec[eng_idx*BQ_GW+:BQ_GW]))
+      else
+        $error(
+            "bq_seq: engine %0d final flag not on exactly the slots of the last section", eng_idx
+        );
+
+      a_final_b0_ends_frame :
+      assert property (seq_valid_s1[eng_idx] && seq_final_s1[eng_idx] &&
+                       seq_slot_s1[eng_idx*BQ_SLOT_W+:BQ_SLOT_W] == BQ_SLOT_B0 |->
                        seq_last_s1[eng_idx])
-      else $error("bq_seq: engine %0d final flag on a slot other than the last b0", eng_idx);
+      else $error("bq_seq: engine %0d final b0 slot does not end the frame", eng_idx);
+
+      c_final_not_b0 :
+      cover property (seq_valid_s1[eng_idx] && seq_final_s1[eng_idx] &&
+                      seq_slot_s1[eng_idx*BQ_SLOT_W+:BQ_SLOT_W] == BQ_SLOT_B2);
 
       if (eng_idx > 0) begin : g_chain
         a_chain :

@@ -1,6 +1,7 @@
 // Checker of cic_frame: the counters in range and stepping by the frame rules, admission only
-// with advance and a free hold-off, tready only while enabled, the clear only from a drained
-// IDLE, snapshot strobes at least NCH cycles apart and aligned ORDER stages behind admission.
+// with advance and a free hold-off, tready only while enabled and equal to the buffer's room AND
+// ENABLED in every cycle, the clear only from a drained IDLE, snapshot strobes at least NCH
+// cycles apart and aligned ORDER stages behind admission.
 `default_nettype none  // a misspelt bind connection must not become an implicit net
 module cic_frame_chk #(
     parameter int ORDER = 5,
@@ -15,6 +16,8 @@ module cic_frame_chk #(
     s_axis_tvalid,
     s_axis_tready,
     regs_enable,
+    regs_enable_nxt,
+    frm_inbuf_ready,
     frm_advance,
     frm_clear,
     frm_enabled,
@@ -40,6 +43,8 @@ module cic_frame_chk #(
   input logic s_axis_tvalid;
   input logic s_axis_tready;
   input logic regs_enable;
+  input logic regs_enable_nxt;
+  input logic frm_inbuf_ready;
   input logic frm_advance;
   input logic frm_clear;
   input logic frm_enabled;
@@ -95,6 +100,15 @@ module cic_frame_chk #(
   a_ready_only_enabled :
   assert property (s_axis_tready |-> frm_enabled && regs_enable)
   else $error("cic_frame: s_axis_tready high while not enabled");
+
+  // The input contract: regs_enable_nxt is the value regs_enable takes on the next edge.
+  a_enable_nxt_contract :
+  assert property (regs_enable == $past(regs_enable_nxt))
+  else $error("cic_frame: regs_enable did not follow regs_enable_nxt");
+
+  a_tready_is_room_and_enabled :
+  assert property (s_axis_tready == (frm_inbuf_ready && frm_enabled))
+  else $error("cic_frame: s_axis_tready differs from buffer room AND ENABLED");
 
   a_enabled_is_run :
   assert property (frm_enabled == (frm_state == ST_RUN && regs_enable))
@@ -188,27 +202,29 @@ bind cic_frame cic_frame_chk #(
     .BOUT (BOUT),
     .NCH  (NCH)
 ) u_cic_frame_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axis_tvalid (s_axis_tvalid),
-    .s_axis_tready (s_axis_tready),
-    .regs_enable   (regs_enable),
-    .frm_advance   (frm_advance),
-    .frm_clear     (frm_clear),
-    .frm_enabled   (frm_enabled),
-    .frm_frame_err (frm_frame_err),
-    .frm_valid_s1  (frm_valid_s1),
-    .frm_snap_en   (frm_snap_en),
-    .frm_state     (frm_state),
-    .frm_chan_cnt  (frm_chan_cnt),
-    .frm_dec_cnt   (frm_dec_cnt),
-    .frm_rate_m1   (frm_rate_m1),
-    .frm_holdoff   (frm_holdoff),
-    .frm_drain     (frm_drain),
-    .frm_admit     (frm_admit),
-    .frm_head_valid(frm_head_valid),
-    .frm_head_last (frm_head_last),
-    .frm_head_snap (frm_head_snap)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_axis_tvalid  (s_axis_tvalid),
+    .s_axis_tready  (s_axis_tready),
+    .regs_enable    (regs_enable),
+    .regs_enable_nxt(regs_enable_nxt),
+    .frm_inbuf_ready(frm_inbuf_ready),
+    .frm_advance    (frm_advance),
+    .frm_clear      (frm_clear),
+    .frm_enabled    (frm_enabled),
+    .frm_frame_err  (frm_frame_err),
+    .frm_valid_s1   (frm_valid_s1),
+    .frm_snap_en    (frm_snap_en),
+    .frm_state      (frm_state),
+    .frm_chan_cnt   (frm_chan_cnt),
+    .frm_dec_cnt    (frm_dec_cnt),
+    .frm_rate_m1    (frm_rate_m1),
+    .frm_holdoff    (frm_holdoff),
+    .frm_drain      (frm_drain),
+    .frm_admit      (frm_admit),
+    .frm_head_valid (frm_head_valid),
+    .frm_head_last  (frm_head_last),
+    .frm_head_snap  (frm_head_snap)
 );
 
 `default_nettype wire

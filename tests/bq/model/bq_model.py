@@ -2,8 +2,8 @@
 
 Integers only on the bit-true path: the section accumulate, the per-section round and saturate
 to BDATA, the output round and saturate to BOUT, the sticky SAT, the commit check (stability
-triangle in exact integers), the swap with its history rule, the register map with its error
-responses, and the derived values (widths, frame length, latency).
+triangle in exact integers at each section's SHIFT), the swap with its history rule, the
+register map with its error responses, and the derived values (widths, frame length, latency).
 """
 
 from dataclasses import dataclass, field
@@ -218,22 +218,57 @@ class BqParams:
 
 # -------------------------------------------------------------------- commit check
 def section_stable(a1, a2, frac_bits):
-    """The stability triangle |a2| < 1, |a1| < 1 + a2 on the integer fields, exactly."""
+    """The stability triangle |a2| < 1, |a1| < 1 + a2 on the integer fields at the scale
+    2^frac_bits (the section's SHIFT), exactly: |A2| < 2^frac_bits and |A1| < 2^frac_bits + A2."""
     one = 1 << frac_bits
     return abs(a2) < one and abs(a1) < one + a2
 
 
-def commit_verdict(params, coeffs, sections):
-    """True if the shadow set is accepted: every section below SECTIONS is stable."""
-    return all(section_stable(coeffs[s][C_A1], coeffs[s][C_A2], params.F) for s in range(sections))
+def commit_verdict(params, coeffs, sections, shifts):
+    """True if the shadow set is accepted: every section below SECTIONS is stable at the scale of
+    its own SHIFT (a1 = A1 / 2^SHIFT[s], a2 = A2 / 2^SHIFT[s]). The scale is taken at full width,
+    with no clamp."""
+    return all(section_stable(coeffs[s][C_A1], coeffs[s][C_A2], shifts[s]) for s in range(sections))
 
 
-def last_stable_a1(params, a2):
-    """The largest A1 that the triangle accepts for a given A2, None if A2 itself is rejected."""
-    one = 1 << params.F
+def last_stable_a1(params, a2, shift=None):
+    """The largest A1 that the triangle accepts for a given A2 at a section SHIFT (F unless
+    given), None if A2 itself is rejected. Not clipped to the BCOEFF-bit field."""
+    one = 1 << (params.F if shift is None else shift)
     if abs(a2) >= one:
         return None
     return one + a2 - 1
+
+
+def corner_shifts(params):
+    """The SHIFT values of the commit-check corners: 0, below, at and above F = BCOEFF-2, and
+    the clamp of the scale (BCOEFF, BCOEFF+1, BACC-1)."""
+    return sorted({0, params.F - 1, params.F, params.F + 1, params.BCOEFF, params.BCOEFF + 1,
+                   params.BACC - 1})
+
+
+def triangle_corners(params, shift):
+    """(name, A1, A2) just inside and just outside the stability triangle at SHIFT `shift`
+    (one LSB either side of each edge) and at the field's corners, where they fit the
+    BCOEFF-bit field; duplicates dropped. The expected verdict comes from the model."""
+    one = 1 << shift
+    low, high = params.coeff_range()
+    candidates = [
+        ("a2 last stable", 0, one - 1), ("a2 first unstable", 0, one),
+        ("a2 negative last stable", 0, -(one - 1)), ("a2 negative first unstable", 0, -one),
+        ("a1 last stable", 2 * one - 2, one - 1), ("a1 first unstable", 2 * one - 1, one - 1),
+        ("a1 negative last stable", -(one - 1), 0), ("a1 negative first unstable", -one, 0),
+        ("a1 first unstable at the lowest a2", 1, -(one - 1)),
+        ("field corner", low, low), ("field corner plus one", low + 1, low),
+        ("field corner high", high, high),
+    ]
+    corners = []
+    seen = set()
+    for name, a1, a2 in candidates:
+        if low <= a1 <= high and low <= a2 <= high and (a1, a2) not in seen:
+            seen.add((a1, a2))
+            corners.append((name, a1, a2))
+    return corners
 
 
 def check_busy_cycles(sections, accepted):
@@ -430,7 +465,8 @@ class BqRegisters:
 
     def verdict(self):
         """The commit check on the current shadow: True if accepted; sets REJECTED on failure."""
-        accepted = commit_verdict(self.params, self.shadow.coeffs, self.shadow.sections)
+        accepted = commit_verdict(self.params, self.shadow.coeffs, self.shadow.sections,
+                                  self.shadow.shifts)
         if not accepted:
             self.rejected = True
         return accepted

@@ -247,18 +247,47 @@ def test_history_rules():
 
 
 # ------------------------------------------------------------------ commit check
+# The specification's table at the defaults: (SHIFT, A2, accepted A1 range or None, first
+# rejected A1 values). "every" is every BCOEFF-bit A1.
+STABILITY_TABLE = [
+    (16, 65535, (-131070, 131070), [131071, -131071]),
+    (16, 0, (-65535, 65535), [65536, -65536]),
+    (16, -65535, (0, 0), [1, -1]),
+    (16, 65536, None, []),
+    (16, -65536, None, []),
+    (15, 32767, (-65534, 65534), [65535, -65535]),
+    (15, 32768, None, []),
+    (17, 0, (-131071, 131071), [-131072]),
+    (17, 131071, "every", []),
+    (18, -131072, (-131071, 131071), [-131072]),
+    (0, 0, (0, 0), [1, -1]),
+    (0, 1, None, []),
+    (0, -1, None, []),
+]
+
+
 def test_stability_table_defaults():
-    """The specification's table of accepted and first rejected A1 at the defaults."""
-    f_bits = DEFAULTS.F
-    rows = [(65535, 131070, [131071, -131071]), (0, 65535, [65536, -65536]), (-65535, 0, [1, -1])]
-    for a2, largest, rejected in rows:
-        assert section_stable(largest, a2, f_bits) and section_stable(-largest, a2, f_bits)
-        assert last_stable_a1(DEFAULTS, a2) == largest
+    """The specification's table of accepted and first rejected A1 at the defaults, SHIFT by
+    SHIFT, the BCOEFF-bit field's ends included."""
+    low, high = DEFAULTS.coeff_range()
+    for shift, a2, accepted, rejected in STABILITY_TABLE:
+        if accepted is None:
+            assert last_stable_a1(DEFAULTS, a2, shift) is None, (shift, a2)
+            assert not any(section_stable(a1, a2, shift) for a1 in (low, -1, 0, 1, high)), (shift, a2)
+            continue
+        if accepted == "every":
+            assert all(section_stable(a1, a2, shift) for a1 in (low, low + 1, -1, 0, 1, high)), (shift, a2)
+            continue
+        first, last = accepted
+        assert section_stable(first, a2, shift) and section_stable(last, a2, shift), (shift, a2)
+        assert min(last_stable_a1(DEFAULTS, a2, shift), high) == last, (shift, a2)
         for a1 in rejected:
-            assert not section_stable(a1, a2, f_bits)
-    for a2 in (65536, -65536):
-        assert last_stable_a1(DEFAULTS, a2) is None
-        assert not any(section_stable(a1, a2, f_bits) for a1 in (-131072, 0, 131071))
+            assert not section_stable(a1, a2, shift), (shift, a2, a1)
+    # From SHIFT = 19 on every stored pair is accepted; at SHIFT = 18 the corner pair is not.
+    for shift in range(DEFAULTS.BCOEFF + 1, DEFAULTS.BACC):
+        assert all(section_stable(a1, a2, shift) for a1 in (low, high) for a2 in (low, high)), shift
+    assert not section_stable(low, low, DEFAULTS.BCOEFF)
+    assert section_stable(low + 1, low, DEFAULTS.BCOEFF)
 
 
 def roots_inside(a1, a2):
@@ -267,34 +296,61 @@ def roots_inside(a1, a2):
 
 
 def test_triangle_exhaustive_small():
-    """Every coefficient pair at BCOEFF = 4 and 6 against numpy's roots."""
+    """Every coefficient pair at BCOEFF = 4 and 6, at every SHIFT from 0 to BCOEFF + 2, against
+    numpy's roots of z^2 + (A1/2^SHIFT) z + A2/2^SHIFT."""
     for bcoeff in (4, 6):
-        f_bits = bcoeff - 2
-        scale = 1 << f_bits
-        for a1 in range(-(1 << (bcoeff - 1)), 1 << (bcoeff - 1)):
-            for a2 in range(-(1 << (bcoeff - 1)), 1 << (bcoeff - 1)):
-                assert section_stable(a1, a2, f_bits) == roots_inside(a1 / scale, a2 / scale), (a1, a2)
+        for shift in range(0, bcoeff + 3):
+            scale = 1 << shift
+            for a1 in range(-(1 << (bcoeff - 1)), 1 << (bcoeff - 1)):
+                for a2 in range(-(1 << (bcoeff - 1)), 1 << (bcoeff - 1)):
+                    assert section_stable(a1, a2, shift) == roots_inside(a1 / scale, a2 / scale), (
+                        bcoeff, shift, a1, a2)
 
 
 def test_triangle_random_defaults():
     rng = random.Random(SEED_TRIANGLE)
-    f_bits = DEFAULTS.F
-    scale = 1 << f_bits
-    for _ in range(20000):
-        a1 = rng.randint(-(1 << 17), (1 << 17) - 1)
-        a2 = rng.randint(-(1 << 17), (1 << 17) - 1)
-        assert section_stable(a1, a2, f_bits) == roots_inside(a1 / scale, a2 / scale), (a1, a2)
+    for shift in (0, DEFAULTS.F - 1, DEFAULTS.F, DEFAULTS.F + 1, DEFAULTS.BCOEFF):
+        scale = 1 << shift
+        for _ in range(4000):
+            a1 = rng.randint(-(1 << 17), (1 << 17) - 1)
+            a2 = rng.randint(-(1 << 17), (1 << 17) - 1)
+            assert section_stable(a1, a2, shift) == roots_inside(a1 / scale, a2 / scale), (shift, a1, a2)
 
 
-def test_commit_verdict_checks_active_sections_only():
+def test_clamped_scale_gives_the_same_verdict():
+    """The specification's clamp: the verdict at P = 2^min(SHIFT, BCOEFF+1) equals the verdict at
+    2^SHIFT for every SHIFT in 0 .. BACC-1 and every pair (exhaustive at BCOEFF = 4 and 6)."""
+    for bcoeff, bacc in ((4, 14), (6, 20)):
+        for shift in range(bacc):
+            clamped = min(shift, bcoeff + 1)
+            for a1 in range(-(1 << (bcoeff - 1)), 1 << (bcoeff - 1)):
+                for a2 in range(-(1 << (bcoeff - 1)), 1 << (bcoeff - 1)):
+                    assert section_stable(a1, a2, shift) == section_stable(a1, a2, clamped), (
+                        bcoeff, shift, a1, a2)
+
+
+def test_commit_verdict_uses_each_sections_shift():
+    """Only sections below SECTIONS count, each at its own SHIFT; b coefficients are not checked."""
     p = DEFAULTS
     coeffs = [[0, 0, 0, 0, 0] for _ in range(p.NSEC)]
-    coeffs[3][C_A2] = 1 << p.F      # unstable, but only below SECTIONS counts
-    assert commit_verdict(p, coeffs, 3)
-    assert not commit_verdict(p, coeffs, 4)
+    shifts = [p.F] * p.NSEC
+    coeffs[3][C_A2] = 1 << p.F      # unstable at SHIFT = F, but only below SECTIONS counts
+    assert commit_verdict(p, coeffs, 3, shifts)
+    assert not commit_verdict(p, coeffs, 4, shifts)
+    shifts[3] = p.F + 1             # the same integers at SHIFT = F + 1: a2 = 1/2, stable
+    assert commit_verdict(p, coeffs, 4, shifts)
     coeffs[3][C_A2] = 0
-    coeffs[0][C_B0] = -(1 << 17)    # b and SHIFT are never checked
-    assert commit_verdict(p, coeffs, 4)
+    coeffs[0][C_B0] = -(1 << 17)    # b is never checked
+    assert commit_verdict(p, coeffs, 4, shifts)
+    coeffs[1][C_A2] = (1 << (p.F - 1)) - 1   # stable at SHIFT = F, at F - 1 too ...
+    assert commit_verdict(p, coeffs, 4, shifts)
+    shifts[1] = p.F - 2                      # ... but not at F - 2 (a2 = 2 - 2^-(F-2))
+    assert not commit_verdict(p, coeffs, 4, shifts)
+    shifts[1] = p.F
+    shifts[2] = 0                            # SHIFT = 0: only A1 = A2 = 0
+    assert commit_verdict(p, coeffs, 4, shifts)
+    coeffs[2][C_A1] = 1
+    assert not commit_verdict(p, coeffs, 4, shifts)
 
 
 # ------------------------------------------------------------------ float reference
@@ -441,6 +497,11 @@ def test_verdict_sets_rejected():
     assert regs.read(REG_STATUS)[0] == STATUS_REJECTED
     regs.write(REG_COEFF_BASE + 4 * C_A2, (1 << p.F) - 1)
     assert regs.verdict() and regs.rejected   # REJECTED keeps its value until the swap
+    regs.write(REG_SHIFT_BASE, p.F - 1)       # the verdict follows the shadow SHIFT
+    assert not regs.verdict()
+    regs.write(REG_SHIFT_BASE, p.F + 1)
+    regs.write(REG_COEFF_BASE + 4 * C_A2, 1 << p.F)
+    assert regs.verdict()
     regs.swapped()
     assert not regs.rejected
     assert BqSet([[0] * 5], [0], 1).copy() == BqSet([[0] * 5], [0], 1)

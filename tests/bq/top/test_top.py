@@ -27,12 +27,12 @@ import bq_reference as ref  # noqa: E402
 import dspsim  # noqa: E402
 from bq_model import (  # noqa: E402
     C_A1, C_A2, C_B0, NCOEF, REG_COEFF_BASE, REG_COMMIT, REG_SECTIONS, REG_SHIFT_BASE, REG_STATUS,
-    RESP_OKAY, RESP_SLVERR, STATUS_BUSY, STATUS_REJECTED, STATUS_SAT, reset_set, to_unsigned)
+    RESP_OKAY, RESP_SLVERR, STATUS_BUSY, STATUS_REJECTED, STATUS_SAT, reset_set, section_stable)
 from bq_tb import (  # noqa: E402
-    COVER_COUNTS, BqTb, ToggleCounter, Watchdog, burst_pause, check_epoch, coeff_addr,
-    collect_signals, cover, params_from_env, random_row, random_samples, random_set,
+    COVER_COUNTS, BqTb, RawAxiLite, ToggleCounter, Watchdog, burst_pause, check_epoch, coeff_addr,
+    collect_signals, corner_shifts, cover, params_from_env, random_row, random_samples, random_set,
     required_cover_points, resolve_switch, shift_addr, spaced_pause, stall_pause,
-    unstable_variant)
+    triangle_corners)
 
 # Named fixed seeds, one per test.
 SEED_PROGRAM_STREAM = 0xB0C0001
@@ -365,54 +365,79 @@ async def test_commit_while_m_axis_stalled(dut):
 # --------------------------------------------------------------------------------------------
 @cocotb.test()
 async def test_commit_check_corners(dut):
-    """Last stable a2 and a1 accepted, first unstable rejected (REJECTED, active set kept) in a
-    random section; unchecked sections past SECTIONS; REJECTED held through the next check."""
-    tb = BqTb(dut, SEED_TRIANGLE, 300000, "test_commit_check_corners")
+    """At SHIFT = 0, below, at and above F = BCOEFF-2 and at the clamp of the scale (BCOEFF,
+    BCOEFF+1, BACC-1): the last stable (A1, A2) one LSB inside each edge of the triangle is
+    accepted and the first unstable one LSB outside is rejected (REJECTED, active set kept), in a
+    random section, the verdict from the model at that section's SHIFT; each accepted corner set
+    streams bit-exact; unchecked sections past SECTIONS; REJECTED held through the next check."""
+    tb = BqTb(dut, SEED_TRIANGLE, 600000, "test_commit_check_corners")
     params, rng = tb.params, tb.rng
     await tb.reset()
     base = random_set(params, rng, sections=params.NSEC)
     await tb.load(base)
-    pairs = [("a2 last stable", "a2 first unstable"),
-             ("a2 negative last stable", "a2 negative first unstable"),
-             ("a1 last stable", "a1 first unstable"),
-             ("a1 negative last stable", "a1 negative first unstable")]
-    for accepted_kind, rejected_kind in pairs:
+    for shift in corner_shifts(params):
         section = rng.randrange(params.NSEC)
-        good = tb.active.copy()
-        good.coeffs[section] = unstable_variant(params, good.coeffs[section], accepted_kind)
-        status = await tb.load(good, expect_accept=True)
-        assert status & ~STATUS_SAT == 0, f"{accepted_kind}: STATUS 0x{status:x}"
-        cover("accept at last stable")
-        bad = good.copy()
-        bad.coeffs[section] = unstable_variant(params, bad.coeffs[section], rejected_kind)
-        status = await tb.load(bad, expect_accept=False)
-        assert status == STATUS_REJECTED | (status & STATUS_SAT), f"{rejected_kind}: STATUS 0x{status:x}"
-        cover("reject at first unstable")
+        verdicts = []
+        for name, a1, a2 in triangle_corners(params, shift):
+            corner = tb.active.copy()
+            corner.shifts[section] = shift
+            corner.coeffs[section][C_A1], corner.coeffs[section][C_A2] = a1, a2
+            stable = section_stable(a1, a2, shift)
+            await tb.program_changes(corner)
+            status = await tb.load(corner, expect_accept=stable, program=False)
+            verdicts.append(stable)
+            if stable:
+                assert status & ~STATUS_SAT == 0, f"SHIFT {shift} {name}: STATUS 0x{status:x}"
+                cover("accept at last stable")
+            else:
+                assert status == STATUS_REJECTED | (status & STATUS_SAT), (
+                    f"SHIFT {shift} {name}: STATUS 0x{status:x}")
+                cover("reject at first unstable")
+        assert any(verdicts), f"SHIFT {shift}: no corner accepted"
         await tb.check_shadow()
+        # The last accepted corner set streams bit-exact at this SHIFT.
         tb.set_random_flow(0.2, 0.2)
-        await tb.stream(random_samples(params, rng, 12), f"after rejecting {rejected_kind}")
-        # Back to a well-damped set (same SECTIONS: history kept) so the next pair starts calm.
+        await tb.stream(random_samples(params, rng, 12), f"SHIFT {shift} corners")
+        # Back to a well-damped section at SHIFT = F (same SECTIONS: history kept).
         calm = tb.active.copy()
+        calm.shifts[section] = params.F
         calm.coeffs[section] = random_row(params, rng)
-        await tb.load(calm)
+        await tb.program_changes(calm)
+        await tb.load(calm, program=False)
         await tb.stream([0] * 8, "calm")
+    # The same integers at another SHIFT: a2 = A2/2^SHIFT. A2 = -2^(F-1) is stable at SHIFT = F
+    # (a2 = -1/2) and rejected at SHIFT = F - 1 (a2 = -1).
+    section = rng.randrange(params.NSEC)
+    half = tb.active.copy()
+    half.shifts[section] = params.F
+    half.coeffs[section][C_A1], half.coeffs[section][C_A2] = 0, -(1 << (params.F - 1))
+    await tb.program_changes(half)
+    await tb.load(half, program=False)
+    doubled = half.copy()
+    doubled.shifts[section] = params.F - 1
+    await tb.program_changes(doubled)
+    await tb.load(doubled, expect_accept=False, program=False)
+    await tb.stream(random_samples(params, rng, 12), "after a rejection by SHIFT")
     # Every section checked, not only the first: an unstable last section rejects.
     bad = tb.active.copy()
+    bad.shifts[params.NSEC - 1] = params.F
     bad.coeffs[params.NSEC - 1][C_A2] = 1 << params.F
     await tb.load(bad, expect_accept=False)
     if params.NSEC > 1:
-        # Sections past SECTIONS are not checked; b and SHIFT are never checked.
+        # Sections past SECTIONS are not checked; b is never checked; SHIFT = BACC-1 (beyond the
+        # clamp of the scale) accepts any stored pair.
         unchecked = bad.copy()
         unchecked.sections = params.NSEC - 1
         low, high = params.coeff_range()
         unchecked.coeffs[0][C_B0] = low
+        unchecked.coeffs[0][C_A1], unchecked.coeffs[0][C_A2] = low, low
         unchecked.shifts[0] = params.BACC - 1
         await tb.load(unchecked, expect_accept=True)
         await tb.stream(random_samples(params, rng, 12), "unchecked section past SECTIONS")
     # REJECTED keeps its value while the next check runs, then clears on the swap; the stall
     # keeps the swap pending long enough to read it.
     await tb.load(bad, expect_accept=False)
-    good = random_set(params, rng, sections=params.NSEC)
+    good = random_set(params, rng, sections=params.NSEC, shifts="random")
     tb.set_full_rate()
     tb.hold_m_axis(True)
     tb.send(random_samples(params, rng, 20))
@@ -482,6 +507,7 @@ async def test_error_responses(dut):
     shadow = tb.regs.shadow.copy()
     unstable = shadow.copy()
     unstable.coeffs[0][C_A2] = 1 << params.F
+    unstable.shifts[0] = params.F      # a2 = 1 at SHIFT = F: on the triangle's edge
     unstable.sections = max(1, shadow.sections)
     await tb.program(unstable)
     swaps = tb.monitor.swap_count
@@ -544,85 +570,6 @@ async def test_error_responses(dut):
 
 
 # --------------------------------------------------------------------------------------------
-class RawAxiLite:
-    """AXI4-Lite driven by hand, for channel orders and strobes the bus model does not produce."""
-
-    def __init__(self, dut, rng):
-        self.dut = dut
-        self.rng = rng
-
-    async def _handshake(self, channels):
-        dut = self.dut
-        open_channels = list(channels)
-        for name in open_channels:
-            getattr(dut, f"s_axil_{name}valid").value = 1
-        while open_channels:
-            await ReadOnly()
-            done = [name for name in open_channels if int(getattr(dut, f"s_axil_{name}ready").value)]
-            await RisingEdge(dut.aclk)
-            for name in done:
-                getattr(dut, f"s_axil_{name}valid").value = 0
-                open_channels.remove(name)
-
-    async def _response(self, channel, delay, limit=200):
-        """Wait for VALID, hold READY low `delay` cycles (VALID and payload must hold), take it."""
-        dut = self.dut
-        valid = getattr(dut, f"s_axil_{channel}valid")
-        ready = getattr(dut, f"s_axil_{channel}ready")
-        payload = [getattr(dut, f"s_axil_{channel}resp")]
-        if channel == "r":
-            payload.append(dut.s_axil_rdata)
-        ready.value = 0
-        held = None
-        for _ in range(limit):
-            await ReadOnly()
-            if int(valid.value):
-                values = [int(handle.value) for handle in payload]
-                if held is None:
-                    held = [values, 0]
-                assert values == held[0], f"{channel.upper()} payload changed while held"
-                if held[1] >= delay:
-                    await RisingEdge(dut.aclk)
-                    ready.value = 1
-                    await ReadOnly()
-                    assert int(valid.value), f"{channel.upper()}VALID dropped before READY"
-                    await RisingEdge(dut.aclk)
-                    ready.value = 0
-                    return values
-                held[1] += 1
-            elif held is not None:
-                raise AssertionError(f"{channel.upper()}VALID dropped before READY")
-            await RisingEdge(dut.aclk)
-        raise AssertionError(f"no {channel.upper()}VALID within {limit} cycles")
-
-    async def write(self, addr, data, strb=0xF, order="together", gap=0, b_delay=0):
-        dut = self.dut
-        await RisingEdge(dut.aclk)
-        dut.s_axil_awaddr.value = addr
-        dut.s_axil_awprot.value = self.rng.getrandbits(3)
-        dut.s_axil_wdata.value = to_unsigned(data, 32)
-        dut.s_axil_wstrb.value = strb
-        if order == "together":
-            await self._handshake(["aw", "w"])
-        else:
-            first, second = ("aw", "w") if order == "aw_first" else ("w", "aw")
-            await self._handshake([first])
-            for _ in range(gap):
-                await RisingEdge(dut.aclk)
-            await self._handshake([second])
-        resp, = await self._response("b", b_delay)
-        return resp
-
-    async def read(self, addr, r_delay=0):
-        dut = self.dut
-        await RisingEdge(dut.aclk)
-        dut.s_axil_araddr.value = addr
-        dut.s_axil_arprot.value = self.rng.getrandbits(3)
-        await self._handshake(["ar"])
-        resp, data = await self._response("r", r_delay)
-        return data, resp
-
-
 @cocotb.test()
 async def test_axil_channel_order(dut):
     """AW before W, W before AW, both together; B and R held until READY; strobes with holes and

@@ -304,8 +304,6 @@ def test_bq_seq_sim(set_name):
     run_unit("bq_seq", set_name, PARAMETER_SETS[set_name], testcase=MAIN_TESTS)
 
 
-@pytest.mark.xfail(reason="seq_final_s1 is set on the b0 slot only, the specification says on every "
-                          "slot of the cascade's last section", strict=False)
 def test_bq_seq_final_flag_sim():
     run_unit("bq_seq", "defaults", PARAMETER_SETS["defaults"], testcase=["test_seq_final_every_slot"],
              build_prefix="unit_bq_seq_final")

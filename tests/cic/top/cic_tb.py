@@ -1,53 +1,27 @@
 """Top-level testbench library for cic_top.
 
-Clock and reset, the cocotbext-axi bus models, a port monitor that records every handshake with
-its edge number and keeps a register mirror (every write's response is predicted), and the
-scoreboard: each enabled run is replayed through the bit-true model, every output frame is
-matched word for word (TLAST and sign extension included) with the SHIFT that the
-specification allows for it, and the counts prove that nothing was dropped or duplicated.
+The shared testbench routines (tests/lib/dsptb.py: clock and reset, the cocotbext-axi bus
+models, the port monitor, register access and stream flow) with what is the CIC decimator's own:
+a register mirror that predicts every write's response, the run records, and the scoreboard:
+each enabled run is replayed through the bit-true model, every output frame is matched word for
+word (TLAST and sign extension included) with the SHIFT that the specification allows for it,
+and the counts prove that nothing was dropped or duplicated.
 """
 
-import logging
-
-import cocotb
 import numpy as np
-from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
-from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
-                           AxiStreamSource)
 
+import dsptb
 from cicsim import env_params, env_set_name
 from cic_model import (
-    CTRL_ENABLE, REG_CTRL, REG_RATE, REG_SHIFT, REG_STATUS, RESP_OKAY, RESP_SLVERR,
+    CTRL_ENABLE, REG_CTRL, REG_RATE, REG_SHIFT, REG_STATUS, RESP_OKAY,
     STATUS_ENABLED, STATUS_FRAME_ERR, STATUS_SAT, CicDecimator, CicRegs, decode_input,
-    decode_output, encode_input, input_range, rounded_frame, to_unsigned)
-from dspbench import (  # noqa: F401
+    decode_output, encode_input, input_range, rounded_frame)
+from dspbench import (  # noqa: F401  (re-exported to the tests)
     CLOCK_PERIOD_NS, ToggleCounter, Watchdog, collect_signals, named_rng, start_clock)
+from dsptb import (  # noqa: F401  (re-exported to the tests)
+    COVER_COUNTS, DspTb, RawAxiLite, burst_pause, cover, stall_pause)
 
 READY_RISE_EDGE = 3          # AXI4-Lite readies rise on the third edge after aresetn rises
-COVER_COUNTS = {}            # cover point -> hits, over every test of one simulation
-
-
-def cover(name, hits=1):
-    COVER_COUNTS[name] = COVER_COUNTS.get(name, 0) + hits
-
-
-# ------------------------------------------------------------------------------ pause patterns
-def burst_pause(rng, busy_probability, longest_burst):
-    """Random bursts of pause (True) and run (False) cycles."""
-    while True:
-        paused = rng.random() < busy_probability
-        for _ in range(rng.randint(1, longest_burst)):
-            yield paused
-
-
-def stall_pause(rng, shortest_stall, longest_stall, longest_run):
-    """Long m_axis stalls that fill the pipeline, with short releases."""
-    while True:
-        for _ in range(rng.randint(shortest_stall, longest_stall)):
-            yield True
-        for _ in range(rng.randint(1, longest_run)):
-            yield False
 
 
 # ------------------------------------------------------------------------------ records
@@ -60,6 +34,7 @@ class Run:
         self.rate = rate
         self.beats = []          # indices into Epoch.s_beats
         self.ready_edge = None   # first edge after which s_axis_tready was seen high
+        self.enabled_edge = None  # first edge after which ENABLED (frm_enabled) was seen high
 
 
 class Epoch:
@@ -76,120 +51,85 @@ class Epoch:
         self.initial_shift = params.shift_reset
         self.blocked_edges = []  # edges at which s_axis_tvalid was high and tready low
         self.clears = {"sat": [], "frame_err": []}
+        self.ready_changes = [(start_edge, 0)]   # (edge, s_axis_tready seen after it) on change
 
     def s_edges(self):
         return [beat["edge"] for beat in self.s_beats]
 
+    def tready_after(self, edge):
+        """s_axis_tready as seen right after edge `edge` of this epoch."""
+        value = 0
+        for change_edge, change_value in self.ready_changes:
+            if change_edge > edge:
+                break
+            value = change_value
+        return value
 
-class PortMonitor:
-    """Samples every bus in ReadOnly after each edge.
 
-    A valid/ready pair seen after edge e is a handshake on edge e+1, unless a reset came in
-    between. A BVALID seen rising after edge e marks edge e as the write's execution edge.
-    """
+class PortMonitor(dsptb.PortMonitor):
+    """The shared port monitor with a register mirror: a write executes on the edge its BVALID
+    rises, and its response must be the one the mirror predicts; an ENABLE write starts a run;
+    s_axis_tready must be low from the edge that executes ENABLE = 0, and rises with ENABLED."""
+
+    HAS_TLAST = True
 
     def __init__(self, tb):
-        self.tb = tb
-        self.dut = tb.dut
-        self.params = tb.params
-        self.edge = 0
-        self.reset_generation = 0
-        self.epoch = Epoch(0, self.params)
+        super().__init__(tb)
         self.mirror = CicRegs(self.params)
-        self._clear_queues()
-
-    def _clear_queues(self):
-        self.aw_queue = []
-        self.w_queue = []
-        self.executed = []
-        self.ar_queue = []
-        self.bvalid_seen = False
         self.m_present = None
-        self.ready_seen = False
+        self.enabled_seen = 0
+        self.frame = self.dut.u_frame
 
-    def new_epoch(self):
-        """Called as aresetn falls: everything in flight is discarded."""
-        old = self.epoch
-        self.reset_generation += 1
-        self.epoch = Epoch(self.edge, self.params)
+    def make_epoch(self, start_edge):
+        return Epoch(start_edge, self.params)
+
+    def epoch_started(self):
         self.mirror = CicRegs(self.params)
-        self._clear_queues()
-        return old
+        self.m_present = None
+        self.enabled_seen = 0
 
     @property
     def run(self):
         return self.epoch.runs[-1] if self.epoch.runs else None
 
-    async def run_forever(self):
-        dut = self.dut
-        pending = None
-        while True:
-            await RisingEdge(dut.aclk)
-            self.edge += 1
-            if pending is not None and pending["generation"] == self.reset_generation and \
-                    int(dut.aresetn.value) == 1:
-                self._apply(pending, self.edge)
-            pending = None
-            await ReadOnly()
-            if int(dut.aresetn.value) == 1:
-                self._observe(self.edge)
-                pending = self._sample()
+    def after_sample(self, sample, edge):
+        """What became true on edge `edge`: readiness, the disabled rule, an m_axis word shown.
 
-    def _sample(self):
+        A run starts with an empty input buffer, so s_axis_tready (the buffer's room AND
+        ENABLED) rises on the edge ENABLED rises.
+        """
         dut = self.dut
-        sample = {"generation": self.reset_generation}
-        s_valid = int(dut.s_axis_tvalid.value)
+        epoch = self.epoch
         s_ready = int(dut.s_axis_tready.value)
-        if s_valid and s_ready:
-            sample["s"] = (int(dut.s_axis_tdata.value), int(dut.s_axis_tlast.value))
-        elif s_valid:
-            sample["s_blocked"] = True
-        if int(dut.m_axis_tvalid.value) and int(dut.m_axis_tready.value):
-            sample["m"] = (int(dut.m_axis_tdata.value), int(dut.m_axis_tlast.value))
-        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
-            sample["aw"] = int(dut.s_axil_awaddr.value)
-        if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
-            sample["w"] = (int(dut.s_axil_wdata.value), int(dut.s_axil_wstrb.value))
-        if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
-            sample["b"] = int(dut.s_axil_bresp.value)
-        if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
-            sample["ar"] = int(dut.s_axil_araddr.value)
-        if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
-            sample["r"] = (int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value))
-        return sample
-
-    def _observe(self, edge):
-        """What became true on edge `edge`: write execution, readiness, the disabled rule."""
-        dut = self.dut
-        bvalid = int(dut.s_axil_bvalid.value)
-        if bvalid and not self.bvalid_seen:
-            self._execute(edge, int(dut.s_axil_bresp.value))
-        self.bvalid_seen = bool(bvalid)
-        s_ready = int(dut.s_axis_tready.value)
+        if s_ready != epoch.ready_changes[-1][1]:
+            epoch.ready_changes.append((edge, s_ready))
         if not self.mirror.enable:
             assert s_ready == 0, f"edge {edge}: s_axis_tready high with CTRL.ENABLE = 0"
         run = self.run
+        enabled = int(self.frame.frm_enabled.value)
+        if enabled and not self.enabled_seen and run is not None and run.enabled_edge is None:
+            run.enabled_edge = edge
+        self.enabled_seen = enabled
         if s_ready and run is not None and run.ready_edge is None:
             run.ready_edge = edge
-        if int(dut.m_axis_tvalid.value):
+            assert run.enabled_edge == edge, (
+                f"edge {edge}: s_axis_tready rose, ENABLED rose at edge {run.enabled_edge} (run "
+                f"{run.index}, enabled by the write of edge {run.enable_edge}): tready rises with ENABLED")
+        if sample["m_valid"]:
             if self.m_present is None:
                 self.m_present = edge
         else:
             self.m_present = None
 
-    def _execute(self, edge, resp):
-        assert self.aw_queue and self.w_queue, f"edge {edge}: BVALID rose without AW and W"
-        addr = self.aw_queue.pop(0)
-        data, strb = self.w_queue.pop(0)
+    def on_write_executed(self, write):
         mirror = self.mirror
+        edge = write["exec_edge"]
+        addr, data, strb, resp = write["addr"], write["data"], write["strb"], write["resp"]
         predicted, _ = mirror.predict_write(addr, data, strb)
         assert resp == predicted, (
             f"edge {edge}: write 0x{addr:03x} = 0x{data:08x} strb 0x{strb:x}: BRESP {resp}, "
             f"expected {predicted} (CTRL.ENABLE {mirror.enable}, RATE {mirror.rate}, "
             f"SHIFT {mirror.shift})")
-        write = {"addr": addr, "data": data, "strb": strb, "exec_edge": edge, "b_edge": None,
-                 "resp": resp}
-        self.executed.append(write)
         self.epoch.writes.append(write)
         if resp != RESP_OKAY:
             return
@@ -205,38 +145,24 @@ class PortMonitor:
         if event == "enable":
             self.epoch.runs.append(Run(len(self.epoch.runs), edge, mirror.rate))
 
-    def _apply(self, sample, edge):
+    def on_write_done(self, write):
+        """Recorded when it executed."""
+
+    def on_s_beat(self, data, last, edge):
         epoch = self.epoch
-        if "s" in sample:
-            word, tlast = sample["s"]
-            run = self.run
-            assert run is not None, f"edge {edge}: s_axis handshake before any enable"
-            run.beats.append(len(epoch.s_beats))
-            epoch.s_beats.append({"edge": edge, "word": word, "tlast": tlast, "run": run.index})
+        run = self.run
+        assert run is not None, f"edge {edge}: s_axis handshake before any enable"
+        run.beats.append(len(epoch.s_beats))
+        epoch.s_beats.append({"edge": edge, "word": data, "tlast": last, "run": run.index})
+
+    def on_m_beat(self, data, last, edge):
+        present = self.m_present if self.m_present is not None else edge - 1
+        self.epoch.m_beats.append({"edge": edge, "present": present, "word": data, "tlast": last})
+        self.m_present = None
+
+    def apply_points(self, sample, edge):
         if "s_blocked" in sample:
-            epoch.blocked_edges.append(edge)
-        if "m" in sample:
-            word, tlast = sample["m"]
-            present = self.m_present if self.m_present is not None else edge - 1
-            epoch.m_beats.append({"edge": edge, "present": present, "word": word, "tlast": tlast})
-            self.m_present = None
-        if "aw" in sample:
-            self.aw_queue.append(sample["aw"] & ~0x3)
-        if "w" in sample:
-            self.w_queue.append(sample["w"])
-        if "b" in sample:
-            assert self.executed, f"edge {edge}: B handshake without an executed write"
-            write = self.executed.pop(0)
-            assert write["resp"] == sample["b"], f"edge {edge}: BRESP changed while held"
-            write["b_edge"] = edge
-        if "ar" in sample:
-            self.ar_queue.append((sample["ar"] & ~0x3, edge))
-        if "r" in sample:
-            assert self.ar_queue, f"edge {edge}: R handshake without AR"
-            addr, ar_edge = self.ar_queue.pop(0)
-            data, resp = sample["r"]
-            epoch.reads.append({"addr": addr, "ar_edge": ar_edge, "r_edge": edge, "data": data,
-                                "resp": resp})
+            self.epoch.blocked_edges.append(edge)
 
 
 # ------------------------------------------------------------------------------ scoreboard
@@ -384,221 +310,37 @@ def float_reference_check(params, epoch, result, label="float reference"):
     return checked, worst
 
 
-# ------------------------------------------------------------------------------ hand-driven AXI4-Lite
-class RawAxiLite:
-    """AXI4-Lite driven by hand: channel orders, strobes and response delays of our choosing."""
-
-    def __init__(self, dut, rng):
-        self.dut = dut
-        self.rng = rng
-
-    async def _handshake(self, channels):
-        dut = self.dut
-        open_channels = list(channels)
-        for name in open_channels:
-            getattr(dut, f"s_axil_{name}valid").value = 1
-        while open_channels:
-            await ReadOnly()
-            done = [name for name in open_channels if int(getattr(dut, f"s_axil_{name}ready").value)]
-            await RisingEdge(dut.aclk)
-            for name in done:
-                getattr(dut, f"s_axil_{name}valid").value = 0
-                open_channels.remove(name)
-
-    async def _response(self, channel, delay, limit=200):
-        """Wait for VALID, hold READY low `delay` cycles (payload must hold), then take it."""
-        dut = self.dut
-        valid = getattr(dut, f"s_axil_{channel}valid")
-        ready = getattr(dut, f"s_axil_{channel}ready")
-        payload = [getattr(dut, f"s_axil_{channel}resp")]
-        if channel == "r":
-            payload.append(dut.s_axil_rdata)
-        ready.value = 0
-        held = None
-        for _ in range(limit):
-            await ReadOnly()
-            if int(valid.value):
-                values = [int(handle.value) for handle in payload]
-                if held is None:
-                    held = [values, 0]
-                assert values == held[0], f"{channel.upper()} payload changed while held"
-                if held[1] >= delay:
-                    await RisingEdge(dut.aclk)
-                    ready.value = 1
-                    await ReadOnly()
-                    assert int(valid.value), f"{channel.upper()}VALID dropped before READY"
-                    await RisingEdge(dut.aclk)
-                    ready.value = 0
-                    return values
-                held[1] += 1
-            elif held is not None:
-                raise AssertionError(f"{channel.upper()}VALID dropped before READY")
-            await RisingEdge(dut.aclk)
-        raise AssertionError(f"no {channel.upper()}VALID within {limit} cycles")
-
-    async def write(self, addr, data, strb=0xF, order="together", gap=0, b_delay=0):
-        dut = self.dut
-        await RisingEdge(dut.aclk)
-        dut.s_axil_awaddr.value = addr
-        dut.s_axil_awprot.value = self.rng.getrandbits(3)
-        dut.s_axil_wdata.value = to_unsigned(data, 32)
-        dut.s_axil_wstrb.value = strb
-        if order == "together":
-            await self._handshake(["aw", "w"])
-        else:
-            first, second = ("aw", "w") if order == "aw_first" else ("w", "aw")
-            await self._handshake([first])
-            for _ in range(gap):
-                await RisingEdge(dut.aclk)
-            await self._handshake([second])
-        resp, = await self._response("b", b_delay)
-        return resp
-
-    async def read(self, addr, r_delay=0):
-        dut = self.dut
-        await RisingEdge(dut.aclk)
-        dut.s_axil_araddr.value = addr
-        dut.s_axil_arprot.value = self.rng.getrandbits(3)
-        await self._handshake(["ar"])
-        resp, data = await self._response("r", r_delay)
-        return data, resp
-
-
 # ------------------------------------------------------------------------------ the testbench
-class CicTb:
-    """One cic_top instance with its bus models, monitor and register and stream routines."""
+class CicTb(DspTb):
+    """One cic_top instance: the shared testbench with the decimator's register routines. After
+    reset s_axis_tready stays low (disabled) while the AXI4-Lite readies rise."""
+
+    POWER_UP_IMMEDIATE = True
+    READY_LOW_EDGES = READY_RISE_EDGE - 1
+    READY_HIGH_EDGE = READY_RISE_EDGE
+    READY_CHECK_EDGES = READY_RISE_EDGE + 2
+    S_READY_AFTER_RESET = False
 
     def __init__(self, dut, seed, watchdog_cycles, name, axil_master=True):
-        self.dut = dut
-        self.params = env_params()
-        self.rng = named_rng(seed, env_set_name())
-        self.name = name
-        # Clock low and aresetn high before the first evaluation (no edge at time zero), then
-        # aresetn falls before the first clock edge: the falling edge clears every flop with an
-        # asynchronous reset, so no checker samples the power-up state at a clock edge.
-        dut.aclk.value = Immediate(0)
-        dut.aresetn.value = Immediate(1)
-        dut.s_axis_tvalid.value = Immediate(0)
-        dut.m_axis_tready.value = Immediate(0)
-        cocotb.start_soon(self._power_up())
-        self.watchdog = Watchdog(dut.aclk, watchdog_cycles, name)
-        for bus in ("s_axil", "s_axis", "m_axis"):
-            logging.getLogger(f"cocotb.{dut._name}.{bus}").setLevel(logging.WARNING)
-        self.master = None
-        self.raw = None
-        if axil_master:
-            self.master = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.aclk, dut.aresetn,
-                                        reset_active_level=False)
-        else:
-            for signal in ("awvalid", "wvalid", "bready", "arvalid", "rready", "awaddr", "awprot",
-                           "wdata", "wstrb", "araddr", "arprot"):
-                getattr(dut, f"s_axil_{signal}").value = 0
-            self.raw = RawAxiLite(dut, self.rng)
-        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.aclk, dut.aresetn,
-                                      reset_active_level=False, byte_lanes=1)
-        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.aclk, dut.aresetn,
-                                  reset_active_level=False, byte_lanes=1)
-        self.monitor = PortMonitor(self)
-        cocotb.start_soon(self.monitor.run_forever())
-        self.pad_bits = self.params.s_width - self.params.BIN
+        params = env_params()
+        super().__init__(dut, params, named_rng(seed, env_set_name()), watchdog_cycles, name,
+                         params.BIN, params.s_width, axil_master)
 
-    async def _power_up(self):
-        await Timer(1, unit="ns")
-        self.dut.aresetn.value = 0
-        await Timer(1, unit="ns")
-        start_clock(self.dut.aclk, start_high=False)
+    def make_monitor(self):
+        return PortMonitor(self)
 
-    @property
-    def epoch(self):
-        return self.monitor.epoch
-
-    @property
-    def edge(self):
-        return self.monitor.edge
-
-    async def cycles(self, count):
-        await ClockCycles(self.dut.aclk, count)
-
-    # -------------------------------------------------------------- reset
-    async def reset(self, hold_cycles=None):
-        """aresetn low between edges; outputs idle at once; AXI4-Lite readies on the third edge
-        after release, s_axis_tready stays low (disabled). Returns the epoch the reset ended."""
-        dut = self.dut
-        rng = self.rng
-        if hold_cycles is None:
-            hold_cycles = rng.randint(2, 5)
-        await RisingEdge(dut.aclk)
-        await Timer(rng.randint(1, CLOCK_PERIOD_NS - 1), unit="ns")
-        if len(self.epoch.s_beats) > 0 and (not self.source.empty() or self.in_flight()):
-            cover("reset while streaming")
-        dut.aresetn.value = 0
-        self.source.clear()
-        old_epoch = self.monitor.new_epoch()
-        await Timer(1, unit="ns")
-        self._check_reset_idle("right after aresetn fell")
-        for _ in range(hold_cycles):
-            await RisingEdge(dut.aclk)
-            await ReadOnly()
-            self._check_reset_idle("while aresetn is low")
-        await FallingEdge(dut.aclk)
-        await Timer(rng.randint(1, CLOCK_PERIOD_NS // 2 - 1), unit="ns")
-        dut.aresetn.value = 1
-        for edge in range(1, READY_RISE_EDGE + 3):
-            await RisingEdge(dut.aclk)
-            await ReadOnly()
-            expected = 1 if edge >= READY_RISE_EDGE else 0
-            for name in ("s_axil_awready", "s_axil_wready", "s_axil_arready"):
-                value = int(getattr(dut, name).value)
-                assert value == expected, f"{name} = {value} at edge {edge} after aresetn rose"
-            assert int(dut.s_axis_tready.value) == 0, "s_axis_tready high after reset (disabled)"
-            assert int(dut.m_axis_tvalid.value) == 0, "m_axis_tvalid high after reset"
-        await RisingEdge(dut.aclk)
-        self.sink.clear()
-        return old_epoch
-
-    def _check_reset_idle(self, when):
-        for name in ("m_axis_tvalid", "s_axil_bvalid", "s_axil_rvalid", "s_axis_tready",
-                     "s_axil_awready", "s_axil_wready", "s_axil_arready"):
-            assert int(getattr(self.dut, name).value) == 0, f"{name} high {when}"
+    def streaming(self):
+        return len(self.epoch.s_beats) > 0 and (not self.source.empty() or self.in_flight())
 
     def in_flight(self):
         """True if the model expects output words that have not left yet."""
         expected = expected_frames(self.params, self.epoch)
         return len(self.epoch.m_beats) < self.params.NCH * len(expected)
 
+    def accepted(self):
+        return len(self.epoch.s_beats)
+
     # -------------------------------------------------------------- registers
-    async def write(self, addr, value, strb=0xF):
-        """A write with contiguous strobes (cocotbext-axi); returns the response code."""
-        value = to_unsigned(value, 32)
-        if self.master is None:
-            return await self.raw.write(addr, value, strb=strb)
-        lanes = [lane for lane in range(4) if strb >> lane & 1]
-        assert lanes and lanes == list(range(lanes[0], lanes[-1] + 1)), f"strobes 0x{strb:x}"
-        data = value.to_bytes(4, "little")[lanes[0]:lanes[-1] + 1]
-        result = await self.master.write(addr + lanes[0], data)
-        assert result is not None, f"write 0x{addr:03x} flushed by a reset"
-        return int(result.resp)
-
-    async def read(self, addr):
-        if self.master is None:
-            return await self.raw.read(addr)
-        result = await self.master.read(addr, 4)
-        assert result is not None, f"read 0x{addr:03x} flushed by a reset"
-        return int.from_bytes(result.data, "little"), int(result.resp)
-
-    async def write_ok(self, addr, value, strb=0xF):
-        resp = await self.write(addr, value, strb)
-        assert resp == RESP_OKAY, f"write 0x{addr:03x} = 0x{to_unsigned(value, 32):x}: resp {resp}"
-
-    async def write_err(self, addr, value, strb=0xF):
-        resp = await self.write(addr, value, strb)
-        assert resp == RESP_SLVERR, f"write 0x{addr:03x} = 0x{to_unsigned(value, 32):x}: resp {resp}, expected SLVERR"
-
-    async def read_ok(self, addr):
-        data, resp = await self.read(addr)
-        assert resp == RESP_OKAY, f"read 0x{addr:03x}: resp {resp}"
-        return data
-
     async def check_registers(self, status=None):
         """CTRL, RATE and SHIFT as the mirror holds them; STATUS if given."""
         mirror = self.monitor.mirror
@@ -684,14 +426,12 @@ class CicTb:
         await self.write_ok(REG_STATUS, STATUS_SAT | STATUS_FRAME_ERR)
 
     # -------------------------------------------------------------- streams
-    def word(self, sample):
+    def input_word(self, sample):
         pad = self.rng.getrandbits(self.pad_bits) if self.pad_bits else 0
         return encode_input(self.params, sample, pad)
 
-    def send_frames(self, frames):
-        """Queue input frames (lists of samples); TLAST on the last sample of each."""
-        for frame in frames:
-            self.source.send_nowait(AxiStreamFrame(tdata=[self.word(sample) for sample in frame]))
+    def word(self, sample):
+        return self.input_word(sample)
 
     def send_channels(self, channels):
         """Queue well-formed frames from per-channel sample lists of equal length."""
@@ -705,37 +445,6 @@ class CicTb:
 
     def send_random(self, frames):
         self.send_channels([self.random_samples(frames) for _ in range(self.params.NCH)])
-
-    def set_random_flow(self, source_busy=0.3, sink_busy=0.3, longest_burst=6):
-        self.source.set_pause_generator(burst_pause(self.rng, source_busy, longest_burst))
-        self.sink.set_pause_generator(burst_pause(self.rng, sink_busy, longest_burst))
-
-    def set_full_rate(self):
-        self.source.clear_pause_generator()
-        self.source.pause = False
-        self.sink.clear_pause_generator()
-        self.sink.pause = False
-
-    def hold_m_axis(self, held):
-        self.sink.clear_pause_generator()
-        self.sink.pause = held
-
-    async def wait_accepted(self, count, limit_cycles):
-        """Wait until `count` samples of this epoch were accepted on s_axis."""
-        for _ in range(limit_cycles):
-            if len(self.epoch.s_beats) >= count:
-                return
-            await RisingEdge(self.dut.aclk)
-        raise AssertionError(f"only {len(self.epoch.s_beats)} of {count} samples accepted in "
-                             f"{limit_cycles} cycles")
-
-    async def wait_source_empty(self, limit_cycles):
-        for _ in range(limit_cycles):
-            if self.source.empty() and self.source.idle():
-                return
-            await RisingEdge(self.dut.aclk)
-        raise AssertionError(f"source not empty after {limit_cycles} cycles "
-                             f"({len(self.epoch.s_beats)} samples accepted)")
 
     async def drain(self, limit_cycles=None, source=True):
         """Wait until the source is empty (if `source`) and every expected word has left, then a
@@ -751,7 +460,7 @@ class CicTb:
         for _ in range(limit_cycles):
             if len(self.epoch.m_beats) >= expected:
                 break
-            await RisingEdge(self.dut.aclk)
+            await self.cycles(1)
         else:
             raise AssertionError(f"drain: {len(self.epoch.m_beats)} of {expected} output words "
                                  f"after {limit_cycles} cycles")

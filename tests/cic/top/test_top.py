@@ -226,7 +226,8 @@ async def test_reset_while_streaming(dut):
 async def test_disable_reenable(dut):
     """Disable mid-stream drops s_axis_tready at the write's execution edge, computed frames still
     leave, the partial frame is abandoned; re-enable clears every integrator and comb; a start
-    while the pipeline is held waits with ENABLED = 0."""
+    while the pipeline is held waits with ENABLED = 0; s_axis_tready rises with ENABLED and, at
+    full rate, stays high up to the disabling edge and falls exactly on it."""
     tb = CicTb(dut, SEED_DISABLE, 400000, "test_disable_reenable")
     params, rng = tb.params, tb.rng
     await tb.reset()
@@ -295,6 +296,28 @@ async def test_disable_reenable(dut):
     tb.set_random_flow()
     await tb.stream_and_check(outputs_frames(rate, 4), "after a held start")
     await tb.check_status(enabled=True)
+
+    # s_axis_tready is a flop loaded with the next cycle's buffer room, RUN and ENABLE: it rises
+    # with ENABLED (the monitor checks every run) and falls on the edge that executes ENABLE = 0,
+    # not before. At full rate with m_axis free the buffer never fills, so from its rise to that
+    # edge tready never drops.
+    await tb.disable()
+    await tb.start(rate=rate)
+    run = tb.epoch.runs[-1]
+    tb.set_full_rate()
+    tb.send_random(outputs_frames(rate, 6))
+    frame_beats = rate * params.NCH
+    await tb.wait_accepted(len(tb.epoch.s_beats) + frame_beats + rng.randint(1, frame_beats), 20000)
+    await tb.disable()
+    disable_edge = tb.epoch.writes[-1]["exec_edge"]
+    changes = [(edge, value) for edge, value in tb.epoch.ready_changes if run.ready_edge < edge]
+    assert changes and changes[0] == (disable_edge, 0), (
+        f"s_axis_tready changes {changes[:4]} after its rise at edge {run.ready_edge}: expected it "
+        f"high until the disabling write's edge {disable_edge}, low from it on")
+    assert tb.epoch.tready_after(disable_edge - 1) == 1 and tb.epoch.tready_after(disable_edge) == 0
+    await tb.drain(source=False)
+    check_epoch(params, tb.epoch, label="full-rate disable")
+    tb.source.clear()
 
 
 # --------------------------------------------------------------------------------------------

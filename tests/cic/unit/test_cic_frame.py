@@ -9,6 +9,9 @@ every cycle:
 * s_axis_tready: the two-entry buffer has room and the unit is enabled (RUN and regs_enable);
   frm_enabled likewise; regs_enable rising in IDLE with an empty buffer and a drained pipeline
   gives one CLEAR cycle (frm_clear) and then RUN: ENABLED two edges after regs_enable rose;
+  regs_enable_nxt is driven as its contract says (regs_enable takes its value on the next edge);
+* s_axis_tready comes from a flop: in a quarter of the cycles every input is flipped and put
+  back between the edges, and s_axis_tready must not move;
 * admission on an advancing edge when the buffer holds a sample, unless that sample would end a
   decimating frame fewer than NCH advancing edges after the previous one (hold-off); the
   admitted sample leaves on frm_*_s1 with its channel and sign-extended value, and a framing
@@ -181,7 +184,9 @@ class FrameBench:
         self.rng = rng
         self.model = FrameModel(params)
         self.source = StreamSource(params, rng)
-        self.enable = 0
+        self.enable = 0            # regs_enable in this cycle
+        self.enable_next = 0       # regs_enable_nxt: regs_enable after the next edge
+        self.probe_prob = 0.25
         self.rate = params.RMAX
         self.stall_prob = 0.0
         self.cycle = 0
@@ -200,11 +205,14 @@ class FrameBench:
         dut.s_axis_tdata.value = tdata
         dut.s_axis_tlast.value = tlast
         dut.regs_enable.value = self.enable
+        dut.regs_enable_nxt.value = self.enable_next
         dut.regs_rate.value = self.rate
         dut.rnd_valid_r2.value = drive["rnd_valid"]
         dut.outbuf_ready.value = drive["outbuf_ready"]
         await ReadOnly()
         where = f"cycle {self.cycle}"
+        if self.rng.random() < self.probe_prob:
+            await self.probe_tready(drive, where)
         if in_reset:
             assert value(dut.s_axis_tready) == 0, f"{where}: s_axis_tready high in reset"
             assert value(dut.frm_valid_s1) == 0 and value(dut.frm_clear) == 0
@@ -216,7 +224,31 @@ class FrameBench:
             self.model.step(drive, out)
         await RisingEdge(dut.clk)
         self.cycle += 1
+        if self.enable_next != self.enable:
+            self.enable = self.enable_next
+            if self.enable:
+                self.enable_edge = self.cycle
         await Timer(1, unit="ns")
+
+    async def probe_tready(self, drive, where):
+        """Flip every input between the edges, then put them back: s_axis_tready, a flop, holds."""
+        dut = self.dut
+        held = value(dut.s_axis_tready)
+        flipped = {dut.s_axis_tvalid: 1 - drive["tvalid"], dut.s_axis_tlast: 1 - drive["tlast"],
+                   dut.regs_enable: 1 - self.enable, dut.regs_enable_nxt: 1 - self.enable_next,
+                   dut.rnd_valid_r2: 1 - drive["rnd_valid"], dut.outbuf_ready: 1 - drive["outbuf_ready"]}
+        original = {dut.s_axis_tvalid: drive["tvalid"], dut.s_axis_tlast: drive["tlast"],
+                    dut.regs_enable: self.enable, dut.regs_enable_nxt: self.enable_next,
+                    dut.rnd_valid_r2: drive["rnd_valid"], dut.outbuf_ready: drive["outbuf_ready"]}
+        for values in (flipped, original):
+            await Timer(1, unit="ns")
+            for handle, level in values.items():
+                handle.value = level
+            await ReadOnly()
+            seen = value(dut.s_axis_tready)
+            assert seen == held, (
+                f"{where}: s_axis_tready moved from {held} to {seen} between the edges when the "
+                "inputs changed (it must come from a flop)")
 
     def check(self, where, out):
         dut = self.dut
@@ -244,9 +276,8 @@ class FrameBench:
             await self.step()
 
     async def set_enable(self, enable):
-        self.enable = enable
-        if enable:
-            self.enable_edge = self.cycle
+        """regs_enable_nxt = enable for one cycle: regs_enable takes it on the next edge."""
+        self.enable_next = enable
         await self.step()
 
     async def until(self, condition, limit, what):
@@ -259,7 +290,8 @@ class FrameBench:
 
 async def start(dut):
     params = env_params()
-    hold_reset_from_time_zero(dut, [dut.s_axis_tvalid, dut.regs_enable, dut.rnd_valid_r2])
+    hold_reset_from_time_zero(dut, [dut.s_axis_tvalid, dut.regs_enable, dut.regs_enable_nxt,
+                                    dut.rnd_valid_r2])
     dut.outbuf_ready.value = 1
     dut.regs_rate.value = params.RMAX
     dut.s_axis_tdata.value = 0
@@ -337,6 +369,7 @@ async def test_frame_random(dut):
             bench.source.queue.clear()
             bench.source.current = None
             bench.enable = 0
+            bench.enable_next = 0
             for _ in range(3):
                 await bench.step(in_reset=True)
             bench.model.reset()
@@ -348,13 +381,11 @@ async def test_frame_random(dut):
             bench.source.valid_prob = rng.choice([1.0, 0.7, 0.3])
             bench.stall_prob = rng.choice([0.0, 0.2, 0.6])
         if rng.random() < 0.004:
-            bench.enable = 1 - bench.enable
-            if bench.enable:
-                bench.enable_edge = bench.cycle
-        if not bench.enable and rng.random() < 0.05:
+            bench.enable_next = 1 - bench.enable_next
+        if not bench.enable and not bench.enable_next and rng.random() < 0.05:
             bench.rate = rng.randint(2, params.RMAX)
-        elif bench.enable == 0 and cycle % 500 == 0:
-            bench.enable = 1
+        elif bench.enable_next == 0 and cycle % 500 == 0:
+            bench.enable_next = 1
         await bench.step()
     model = bench.model
     assert model.admissions > 400 and model.snaps > 20 and model.errors > 0, (
