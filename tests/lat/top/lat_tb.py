@@ -1,33 +1,24 @@
 """Top-level testbench library for lat_top.
 
-Clock and reset, the cocotbext-axi bus models, an edge-accurate monitor of every handshake and of
-the specification's observation points (advance, admissions, the issue registers, the coefficient
-wave), a scoreboard against the bit-true model, cover points and a cycle watchdog.
+The shared testbench routines (tests/lib/dsptb.py: clock and reset, the cocotbext-axi bus
+models, the port monitor, register access and stream flow) with what is the lattice filter's
+own: the observation points (advance, admissions, the issue registers, the coefficient wave), a
+scoreboard against the bit-true model, the switch-point search and the cover points.
 """
 
-import logging
-
-import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
-from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
-                           AxiStreamSource)
-
+import dsptb
 from dspbench import CLOCK_PERIOD_NS, ToggleCounter, Watchdog, collect_signals  # noqa: F401
 from dspbench import named_rng
-from lat_model import (COMMIT_START, REG_COMMIT, REG_K_BASE, REG_STATUS, RESP_OKAY, STATUS_BUSY,
-                       STATUS_SAT, LatFilter, k_image, to_signed, to_unsigned)
+from dsptb import (COVER_COUNTS, DspTb, RawAxiLite, StreamEpoch, burst_pause,  # noqa: F401  (re-exported)
+                   check_counts, cover, spaced_pause, stall_pause)
+from lat_model import (COMMIT_START, REG_COMMIT, REG_K_BASE, REG_STATUS, STATUS_BUSY,
+                       STATUS_SAT, LatFilter, k_image)
 from lat_sched import all_phases, idle_latency, stall_phase_name
 from latsim import set_name, sim_params
 
-READY_RISE_EDGE = 3          # ready outputs rise on the third edge after aresetn rises
 STATUS_POLL_LIMIT = 3000     # STATUS reads before a commit that never finishes fails the test
-
-COVER_COUNTS = {}            # cover point name -> hits, over every test of one simulation
-
-
-def cover(name, hits=1):
-    COVER_COUNTS[name] = COVER_COUNTS.get(name, 0) + hits
+# The STATUS and COMMIT registers, as the shared epoch and testbench classes take them.
+COMMIT_REGISTERS = (REG_STATUS, STATUS_BUSY, REG_COMMIT, COMMIT_START)
 
 
 def required_cover_points(params):
@@ -61,93 +52,29 @@ def random_samples(params, rng, count, full_scale=0.1):
     return samples
 
 
-def burst_pause(rng, busy_probability, longest_burst):
-    """Pause generator: random bursts of pause (True) and run (False) cycles."""
-    while True:
-        paused = rng.random() < busy_probability
-        for _ in range(rng.randint(1, longest_burst)):
-            yield paused
+class Epoch(StreamEpoch):
+    """Everything the ports and observation points showed between two resets, with edges; the
+    switch-point bound starts at the edge the COMMIT write's BVALID rose (bvalid_edge)."""
 
-
-def stall_pause(rng, shortest_stall, longest_stall, longest_run):
-    """Pause generator for m_axis: long stalls that fill the pipeline, short releases."""
-    while True:
-        for _ in range(rng.randint(shortest_stall, longest_stall)):
-            yield True
-        for _ in range(rng.randint(1, longest_run)):
-            yield False
-
-
-def spaced_pause(rng, spacing, extra):
-    """Pause generator for s_axis: one beat, then at least spacing-1 paused cycles."""
-    while True:
-        yield False
-        for _ in range(spacing - 1 + rng.randint(0, extra)):
-            yield True
-
-
-class Epoch:
-    """Everything the ports and observation points showed between two resets, with edges."""
+    REG_STATUS, STATUS_BUSY, REG_COMMIT, COMMIT_START = COMMIT_REGISTERS
+    WINDOW_FROM = "bvalid_edge"
+    WINDOW_FROM_INCLUSIVE = True
 
     def __init__(self, start_edge):
-        self.start_edge = start_edge
-        self.s_edges = []
-        self.samples = []
-        self.m_edges = []
-        self.words = []
-        self.writes = []     # dicts: addr, data, strb, bvalid_edge, b_edge, resp
-        self.reads = []      # dicts: addr, ar_edge, r_edge, data, resp
+        super().__init__(start_edge)
         self.pop_edges = []  # admissions (seq_inbuf_pop) by edge
         self.waves = []      # dicts: loads [(edge, stage index, advancing count)], stalled, streaming
-
-    def accepted_up_to(self, edge):
-        return sum(1 for e in self.s_edges if e <= edge)
-
-    def accepted_before(self, edge):
-        return sum(1 for e in self.s_edges if e < edge)
 
     def admitted_before(self, edge):
         return sum(1 for e in self.pop_edges if e < edge)
 
-    def commit_writes(self):
-        return [write for write in self.writes
-                if write["addr"] == REG_COMMIT and write["resp"] == RESP_OKAY and
-                write["strb"] & 0x1 and write["data"] & COMMIT_START]
 
-    def last_commit_write(self):
-        writes = self.commit_writes()
-        assert writes, "no accepted COMMIT write in this epoch"
-        return writes[-1]
-
-    def commit_window(self, commit_write):
-        """(c_w, c_r) of the specification's switch-point bound for one COMMIT write."""
-        c_w = self.accepted_up_to(commit_write["bvalid_edge"])
-        for read in self.reads:
-            if read["addr"] == REG_STATUS and read["ar_edge"] >= commit_write["bvalid_edge"] and \
-                    read["resp"] == RESP_OKAY and not read["data"] & STATUS_BUSY:
-                return c_w, self.accepted_before(read["ar_edge"])
-        raise AssertionError("no STATUS read with BUSY = 0 after the COMMIT write")
-
-
-class PortMonitor:
-    """Samples every bus and the observation points in ReadOnly after each edge.
-
-    A value pair seen after edge e is a handshake on edge e+1, unless a reset was asserted in
-    between (the asynchronous reset drops the readies before that edge).
-    """
+class PortMonitor(dsptb.PortMonitor):
+    """The shared port monitor, with the sequencer's advance, admissions and issue registers and
+    the coefficient bank's wave."""
 
     def __init__(self, tb):
-        self.tb = tb
-        self.dut = tb.dut
-        self.params = tb.params
-        self.edge = 0
-        self.reset_generation = 0
-        self.epoch = Epoch(0)
-        self.aw_queue = []
-        self.w_queue = []
-        self.ar_queue = []
-        self.bvalid_rises = []
-        self.bvalid_before = 0
+        super().__init__(tb)
         self.advancing = 0
         self.stall_cycles = {}
         self.unreachable_stalls = []
@@ -161,59 +88,16 @@ class PortMonitor:
             self.stages[engine] = self.params.last_group if engine == eu - 1 else self.params.S
         self.jw = max(1, (self.params.S - 1).bit_length())
 
-    def new_epoch(self):
-        """Called as aresetn falls: every sample in flight is discarded."""
-        old = self.epoch
-        self.reset_generation += 1
-        self.epoch = Epoch(self.edge)
-        self.aw_queue, self.w_queue, self.ar_queue, self.bvalid_rises = [], [], [], []
-        self.bvalid_before = 0
+    def make_epoch(self, start_edge):
+        return Epoch(start_edge)
+
+    def epoch_started(self):
         self.wave = None
-        return old
 
-    def in_flight(self):
-        return len(self.epoch.samples) - len(self.epoch.words)
+    def on_write_executed(self, write):
+        write["bvalid_edge"] = write["exec_edge"]
 
-    async def run(self):
-        dut = self.dut
-        pending = None
-        while True:
-            await RisingEdge(dut.aclk)
-            self.edge += 1
-            if pending is not None and pending["generation"] == self.reset_generation and \
-                    int(dut.aresetn.value) == 1:
-                self._apply(pending, self.edge)
-            pending = None
-            await ReadOnly()
-            if int(dut.aresetn.value) == 1:
-                bvalid = int(dut.s_axil_bvalid.value)
-                if bvalid and not self.bvalid_before:
-                    self.bvalid_rises.append(self.edge)
-                self.bvalid_before = bvalid
-                pending = self._sample()
-            else:
-                self.bvalid_before = 0
-
-    def _sample(self):
-        dut = self.dut
-        sample = {"generation": self.reset_generation}
-        if int(dut.s_axis_tvalid.value) and int(dut.s_axis_tready.value):
-            sample["s_data"] = int(dut.s_axis_tdata.value)
-        m_valid = int(dut.m_axis_tvalid.value)
-        m_ready = int(dut.m_axis_tready.value)
-        if m_valid and m_ready:
-            sample["m_data"] = int(dut.m_axis_tdata.value)
-        sample["m_stalled"] = bool(m_valid and not m_ready)
-        if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
-            sample["aw"] = int(dut.s_axil_awaddr.value)
-        if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
-            sample["w"] = (int(dut.s_axil_wdata.value), int(dut.s_axil_wstrb.value))
-        if int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value):
-            sample["b"] = int(dut.s_axil_bresp.value)
-        if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
-            sample["ar"] = int(dut.s_axil_araddr.value)
-        if int(dut.s_axil_rvalid.value) and int(dut.s_axil_rready.value):
-            sample["r"] = (int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value))
+    def sample_points(self, sample):
         sample["advance"] = int(self.seq.seq_advance.value)
         # seq_inbuf_pop is the input buffer's out_ready: an admission needs its out_valid too.
         sample["pop"] = int(self.seq.seq_inbuf_pop.value) & int(self.seq.inbuf_valid.value)
@@ -221,38 +105,10 @@ class PortMonitor:
         sample["stage_s0"] = int(self.seq.seq_stage_s0.value)
         sample["busy"] = int(self.bank.bank_busy.value)
         sample["k_load"] = int(self.bank.bank_k_load.value)
-        return sample
 
-    def _apply(self, sample, edge):
-        params = self.params
-        epoch = self.epoch
-        if "s_data" in sample:
-            epoch.s_edges.append(edge)
-            epoch.samples.append(to_signed(sample["s_data"], params.BIN))
-        if "m_data" in sample:
-            epoch.m_edges.append(edge)
-            epoch.words.append(sample["m_data"])
-        if "aw" in sample:
-            self.aw_queue.append(sample["aw"] & ~0x3)
-        if "w" in sample:
-            self.w_queue.append(sample["w"])
-        if "b" in sample:
-            assert self.aw_queue and self.w_queue, f"edge {edge}: B handshake without AW and W"
-            assert self.bvalid_rises, f"edge {edge}: B handshake without a BVALID rise"
-            addr = self.aw_queue.pop(0)
-            data, strb = self.w_queue.pop(0)
-            epoch.writes.append({"addr": addr, "data": data, "strb": strb, "b_edge": edge,
-                                 "bvalid_edge": self.bvalid_rises.pop(0), "resp": sample["b"]})
-        if "ar" in sample:
-            self.ar_queue.append((sample["ar"] & ~0x3, edge))
-        if "r" in sample:
-            assert self.ar_queue, f"edge {edge}: R handshake without AR"
-            addr, ar_edge = self.ar_queue.pop(0)
-            data, resp = sample["r"]
-            epoch.reads.append({"addr": addr, "ar_edge": ar_edge, "r_edge": edge, "data": data,
-                                "resp": resp})
+    def apply_points(self, sample, edge):
         if sample["pop"]:
-            epoch.pop_edges.append(edge)
+            self.epoch.pop_edges.append(edge)
         self._stall(sample, edge)
         self._wave(sample, edge)
         if sample["advance"]:
@@ -317,10 +173,7 @@ def check_wave(params, wave, label="wave"):
 
 def decode_output(params, word, index):
     """The signed BOUT-bit output of one m_axis word; the pad bits must be its sign extension."""
-    value = to_signed(word, params.BOUT)
-    assert word == to_unsigned(value, params.m_width), (
-        f"output {index}: m_axis_tdata 0x{word:x} is not {value} sign-extended to {params.m_width} bits")
-    return value
+    return dsptb.decode_output(word, params.BOUT, params.m_width, index)
 
 
 def model_outputs(params, k, samples):
@@ -335,11 +188,7 @@ def check_outputs(params, epoch, k, complete=True, label="stream"):
     Returns (outputs, the model's SAT flag over the accepted samples).
     """
     outputs = [decode_output(params, word, index) for index, word in enumerate(epoch.words)]
-    assert len(outputs) <= len(epoch.samples), (
-        f"{label}: {len(outputs)} outputs for {len(epoch.samples)} inputs (duplicated output)")
-    if complete:
-        assert len(outputs) == len(epoch.samples), (
-            f"{label}: {len(outputs)} outputs for {len(epoch.samples)} inputs (dropped sample)")
+    check_counts(len(outputs), len(epoch.samples), complete, label)
     expected, sat = model_outputs(params, k, epoch.samples)
     for index, value in enumerate(outputs):
         assert value == expected[index], (
@@ -393,10 +242,7 @@ def check_switch(params, epoch, k_old, k_new, c_w, c_r, complete=True, label="sw
     observation points, checked by the caller). Returns (s, matching indices, model SAT flag).
     """
     outputs = [decode_output(params, word, index) for index, word in enumerate(epoch.words)]
-    assert len(outputs) <= len(epoch.samples), f"{label}: more outputs than inputs"
-    if complete:
-        assert len(outputs) == len(epoch.samples), (
-            f"{label}: {len(outputs)} outputs for {len(epoch.samples)} inputs (dropped sample)")
+    check_counts(len(outputs), len(epoch.samples), complete, label)
     window = set(range(max(0, c_w - 2), c_r + 1))
     candidates = window | ({defined} if defined is not None else set())
     found, prefix = find_switch(params, outputs, epoch.samples, k_old, k_new, candidates)
@@ -409,146 +255,33 @@ def check_switch(params, epoch, k_old, k_new, c_w, c_r, complete=True, label="sw
     return switch, found, sat
 
 
-class LatTb:
-    """One lat_top instance with its bus models, monitor and register and stream routines."""
+class LatTb(DspTb):
+    """One lat_top instance: the shared testbench with the lattice filter's register routines."""
+
+    REG_STATUS, STATUS_BUSY, REG_COMMIT, COMMIT_START = COMMIT_REGISTERS
+    STATUS_POLL_LIMIT = STATUS_POLL_LIMIT
 
     def __init__(self, dut, seed, watchdog_cycles, name, axil_master=True):
-        self.dut = dut
-        self.params = sim_params()
-        self.rng = named_rng(seed, set_name())
-        self.name = name
-        params = self.params
-        dut.aresetn.value = 1
-        dut.s_axis_tvalid.value = 0
-        dut.m_axis_tready.value = 0
-        cocotb.start_soon(self._power_up())
-        self.watchdog = Watchdog(dut.aclk, watchdog_cycles, name)
-        for bus in ("s_axil", "s_axis", "m_axis"):
-            logging.getLogger(f"cocotb.{dut._name}.{bus}").setLevel(logging.WARNING)
-        self.master = None
-        if axil_master:
-            self.master = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.aclk, dut.aresetn,
-                                        reset_active_level=False)
-        else:
-            for signal in ("awvalid", "wvalid", "bready", "arvalid", "rready"):
-                getattr(dut, f"s_axil_{signal}").value = 0
-            for signal in ("awaddr", "awprot", "wdata", "wstrb", "araddr", "arprot"):
-                getattr(dut, f"s_axil_{signal}").value = 0
-        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.aclk, dut.aresetn,
-                                      reset_active_level=False, byte_lanes=1)
-        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.aclk, dut.aresetn,
-                                  reset_active_level=False, byte_lanes=1)
-        self.monitor = PortMonitor(self)
-        cocotb.start_soon(self.monitor.run())
-        self.pad_bits = params.s_width - params.BIN
-        self.sink_count = 0
+        params = sim_params()
+        super().__init__(dut, params, named_rng(seed, set_name()), watchdog_cycles, name,
+                         params.BIN, params.s_width, axil_master)
 
-    # ------------------------------------------------------------------ clock and reset
-    async def _power_up(self):
-        """Fall aresetn before the first clock edge, then start the clock."""
-        await Timer(1, unit="ns")
-        self.dut.aresetn.value = 0
-        await Timer(1, unit="ns")
-        Clock(self.dut.aclk, CLOCK_PERIOD_NS, unit="ns").start(start_high=False)
+    def make_monitor(self):
+        return PortMonitor(self)
 
-    @property
-    def edge(self):
-        return self.monitor.edge
+    def advance_handle(self):
+        return self.dut.u_seq.seq_advance
 
-    async def cycles(self, count):
-        await ClockCycles(self.dut.aclk, count)
+    def drain_latency(self):
+        return idle_latency(self.params)
 
-    async def reset(self, hold_cycles=None):
-        """Assert aresetn between edges, check that everything goes idle, release, check readies.
-
-        Returns the epoch that the reset ended.
-        """
-        dut = self.dut
-        rng = self.rng
-        if hold_cycles is None:
-            hold_cycles = rng.randint(2, 5)
-        await RisingEdge(dut.aclk)
-        await Timer(rng.randint(1, CLOCK_PERIOD_NS - 1), unit="ns")
-        if self.monitor.in_flight() > 0 or not self.source.empty():
-            cover("reset while streaming")
-        dut.aresetn.value = 0
-        self.source.clear()
-        old_epoch = self.monitor.new_epoch()
-        await Timer(1, unit="ns")
-        self._check_reset_idle("right after aresetn fell")
-        for _ in range(hold_cycles):
-            await RisingEdge(dut.aclk)
-            await ReadOnly()
-            self._check_reset_idle("while aresetn is low")
-        await FallingEdge(dut.aclk)
-        await Timer(rng.randint(1, CLOCK_PERIOD_NS // 2 - 1), unit="ns")
-        dut.aresetn.value = 1
-        for edge in range(1, READY_RISE_EDGE + 1):
-            await RisingEdge(dut.aclk)
-            await ReadOnly()
-            readies = self._readies()
-            expected = 1 if edge == READY_RISE_EDGE else 0
-            assert all(value == expected for value in readies.values()), (
-                f"edge {edge} after aresetn rose: readies {readies}, expected all {expected}")
-            assert int(dut.m_axis_tvalid.value) == 0, "m_axis_tvalid high right after reset"
-        await RisingEdge(dut.aclk)
-        self.sink.clear()
-        self.sink_count = 0
-        return old_epoch
-
-    def _readies(self):
-        dut = self.dut
-        return {name: int(getattr(dut, name).value) for name in
-                ("s_axis_tready", "s_axil_awready", "s_axil_wready", "s_axil_arready")}
-
-    def _check_reset_idle(self, when):
-        dut = self.dut
-        for name in ("m_axis_tvalid", "s_axil_bvalid", "s_axil_rvalid", "s_axis_tready",
-                     "s_axil_awready", "s_axil_wready", "s_axil_arready"):
-            assert int(getattr(dut, name).value) == 0, f"{name} high {when}"
+    def drain_limit(self):
+        return 2000 + 50 * self.drain_latency()
 
     # ------------------------------------------------------------------ registers
-    async def write(self, addr, value):
-        """A full-word write; returns the response code (OKAY 0, SLVERR 2)."""
-        result = await self.master.write(addr, to_unsigned(value, 32).to_bytes(4, "little"))
-        assert result is not None, f"write 0x{addr:03x} flushed by a reset"
-        return int(result.resp)
-
-    async def write_byte(self, addr, byte_lane, value):
-        """A write with only byte `byte_lane` strobed."""
-        result = await self.master.write(addr + byte_lane, bytes([value & 0xFF]))
-        assert result is not None, f"write 0x{addr:03x} flushed by a reset"
-        return int(result.resp)
-
-    async def read(self, addr):
-        """A full-word read; returns (data, response code)."""
-        result = await self.master.read(addr, 4)
-        assert result is not None, f"read 0x{addr:03x} flushed by a reset"
-        return int.from_bytes(result.data, "little"), int(result.resp)
-
-    async def write_ok(self, addr, value):
-        resp = await self.write(addr, value)
-        assert resp == RESP_OKAY, f"write 0x{addr:03x} = 0x{to_unsigned(value, 32):x}: resp {resp}, expected OKAY"
-
-    async def read_ok(self, addr):
-        data, resp = await self.read(addr)
-        assert resp == RESP_OKAY, f"read 0x{addr:03x}: resp {resp}, expected OKAY"
-        return data
-
     async def program(self, k):
         for index, value in enumerate(k):
             await self.write_ok(REG_K_BASE + 4 * index, value)
-
-    async def commit(self):
-        await self.write_ok(REG_COMMIT, COMMIT_START)
-
-    async def wait_not_busy(self):
-        """Poll STATUS until BUSY = 0; returns the last STATUS value."""
-        for _ in range(STATUS_POLL_LIMIT):
-            status = await self.read_ok(REG_STATUS)
-            if not status & STATUS_BUSY:
-                return status
-        raise AssertionError(f"STATUS.BUSY still 1 after {STATUS_POLL_LIMIT} reads")
 
     async def load_set(self, k):
         """Program, commit and wait; one complete wave must have run."""
@@ -556,10 +289,10 @@ class LatTb:
         waves_before = self.monitor.wave_count
         await self.commit()
         status = await self.wait_not_busy()
-        await RisingEdge(self.dut.aclk)
+        await self.cycles(1)
         assert self.monitor.wave_count == waves_before + 1, (
             f"{self.monitor.wave_count - waves_before} waves for one commit")
-        check_wave(self.params, self.monitor.epoch.waves[-1], "load_set")
+        check_wave(self.params, self.epoch.waves[-1], "load_set")
         return status
 
     async def read_k(self):
@@ -582,158 +315,3 @@ class LatTb:
         assert bool(status & STATUS_SAT) == expected, (
             f"{label}: STATUS 0x{status:x}, SAT expected {int(expected)} from the model")
         return status
-
-    # ------------------------------------------------------------------ streams
-    def send(self, samples):
-        """Queue samples on s_axis; the pad bits above BIN carry random junk."""
-        params = self.params
-        for sample in samples:
-            junk = self.rng.getrandbits(self.pad_bits) << params.BIN if self.pad_bits else 0
-            word = to_unsigned(sample, params.BIN) | junk
-            self.source.send_nowait(AxiStreamFrame(tdata=[word]))
-
-    def set_random_flow(self, source_busy=0.3, sink_busy=0.3, longest_burst=6):
-        self.source.set_pause_generator(burst_pause(self.rng, source_busy, longest_burst))
-        self.sink.set_pause_generator(burst_pause(self.rng, sink_busy, longest_burst))
-
-    def set_full_rate(self):
-        self.source.clear_pause_generator()
-        self.source.pause = False
-        self.sink.clear_pause_generator()
-        self.sink.pause = False
-
-    def hold_m_axis(self, held):
-        self.sink.clear_pause_generator()
-        self.sink.pause = held
-
-    async def wait_accepted(self, count, limit_cycles):
-        """Wait until `count` samples of this epoch were accepted on s_axis."""
-        for _ in range(limit_cycles):
-            if len(self.monitor.epoch.samples) >= count:
-                return
-            await RisingEdge(self.dut.aclk)
-        raise AssertionError(f"only {len(self.monitor.epoch.samples)} of {count} samples accepted "
-                             f"in {limit_cycles} cycles")
-
-    async def drain(self, limit_cycles=None):
-        """Wait until the source is empty and every accepted sample has left on m_axis."""
-        params = self.params
-        latency = idle_latency(params)
-        if limit_cycles is None:
-            limit_cycles = 2000 + 50 * latency
-        idle_edges = 0
-        for _ in range(limit_cycles):
-            await RisingEdge(self.dut.aclk)
-            epoch = self.monitor.epoch
-            if self.source.empty() and self.source.idle() and len(epoch.words) == len(epoch.samples):
-                idle_edges += 1
-                if idle_edges > latency + 2:
-                    self._check_sink_count()
-                    return
-            else:
-                idle_edges = 0
-        epoch = self.monitor.epoch
-        raise AssertionError(f"drain: {len(epoch.words)} outputs for {len(epoch.samples)} inputs "
-                             f"after {limit_cycles} cycles")
-
-    def _check_sink_count(self):
-        while not self.sink.empty():
-            self.sink.recv_nowait()
-            self.sink_count += 1
-        assert self.sink_count == len(self.monitor.epoch.words), (
-            f"sink received {self.sink_count} beats, monitor {len(self.monitor.epoch.words)}")
-
-    async def wait_frozen(self, limit_cycles):
-        """Wait until s_axis_tready is low and advance has been low for a few cycles."""
-        frozen = 0
-        for _ in range(limit_cycles):
-            await RisingEdge(self.dut.aclk)
-            await ReadOnly()
-            if not int(self.dut.u_seq.seq_advance.value) and not int(self.dut.s_axis_tready.value):
-                frozen += 1
-                if frozen >= 4:
-                    await RisingEdge(self.dut.aclk)
-                    return
-            else:
-                frozen = 0
-        raise AssertionError(f"pipeline did not fill within {limit_cycles} cycles with m_axis held")
-
-
-class RawAxiLite:
-    """AXI4-Lite driven by hand, for channel orders and strobes a bus model does not produce."""
-
-    def __init__(self, dut, rng):
-        self.dut = dut
-        self.rng = rng
-
-    async def _handshake(self, channels):
-        """Raise VALID on the named channels; each drops after its handshake edge."""
-        dut = self.dut
-        open_channels = list(channels)
-        for name in open_channels:
-            getattr(dut, f"s_axil_{name}valid").value = 1
-        while open_channels:
-            await ReadOnly()
-            done = [name for name in open_channels if int(getattr(dut, f"s_axil_{name}ready").value)]
-            await RisingEdge(dut.aclk)
-            for name in done:
-                getattr(dut, f"s_axil_{name}valid").value = 0
-                open_channels.remove(name)
-
-    async def _response(self, channel, delay, limit=200):
-        """Wait for VALID, hold READY low `delay` cycles (VALID and payload must hold), take it."""
-        dut = self.dut
-        valid = getattr(dut, f"s_axil_{channel}valid")
-        ready = getattr(dut, f"s_axil_{channel}ready")
-        payload = [getattr(dut, f"s_axil_{channel}resp")]
-        if channel == "r":
-            payload.append(dut.s_axil_rdata)
-        ready.value = 0
-        held = None
-        for _ in range(limit):
-            await ReadOnly()
-            if int(valid.value):
-                values = [int(handle.value) for handle in payload]
-                if held is None:
-                    held = [values, 0]
-                assert values == held[0], f"{channel.upper()} payload changed while held: {held[0]} -> {values}"
-                if held[1] >= delay:
-                    await RisingEdge(dut.aclk)
-                    ready.value = 1
-                    await ReadOnly()
-                    assert int(valid.value), f"{channel.upper()}VALID dropped before {channel.upper()}READY"
-                    await RisingEdge(dut.aclk)
-                    ready.value = 0
-                    return values
-                held[1] += 1
-            elif held is not None:
-                raise AssertionError(f"{channel.upper()}VALID dropped before {channel.upper()}READY")
-            await RisingEdge(dut.aclk)
-        raise AssertionError(f"no {channel.upper()}VALID within {limit} cycles")
-
-    async def write(self, addr, data, strb=0xF, order="together", gap=0, b_delay=0):
-        dut = self.dut
-        await RisingEdge(dut.aclk)
-        dut.s_axil_awaddr.value = addr
-        dut.s_axil_awprot.value = self.rng.getrandbits(3)
-        dut.s_axil_wdata.value = to_unsigned(data, 32)
-        dut.s_axil_wstrb.value = strb
-        if order == "together":
-            await self._handshake(["aw", "w"])
-        else:
-            first, second = ("aw", "w") if order == "aw_first" else ("w", "aw")
-            await self._handshake([first])
-            for _ in range(gap):
-                await RisingEdge(dut.aclk)
-            await self._handshake([second])
-        resp, = await self._response("b", b_delay)
-        return resp
-
-    async def read(self, addr, r_delay=0):
-        dut = self.dut
-        await RisingEdge(dut.aclk)
-        dut.s_axil_araddr.value = addr
-        dut.s_axil_arprot.value = self.rng.getrandbits(3)
-        await self._handshake(["ar"])
-        resp, data = await self._response("r", r_delay)
-        return data, resp
