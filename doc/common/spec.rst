@@ -306,7 +306,7 @@ BOUND_LOG2   16       a set is accepted if and only if S < 2^BOUND_LOG2; 1 or
 
 SW = WORD_W + WEIGHT_LOG2 + ceil(log2 NWORDS) + FIXED_EN is the width of
 the unsigned sum register, which cannot wrap: NWORDS magnitudes of at most
-2^(WORD_W-1), scaled by 2^WEIGHT_LOG2, stay below
+2^(WORD_W-1), scaled by 2^WEIGHT_LOG2, sum to at most
 2^(WORD_W+WEIGHT_LOG2+ceil(log2 NWORDS)-1), and the fixed term takes one bit
 more. An illegal value stops elaboration with the missing module
 ``dsp_illegal_nwords_below_2``, ``dsp_illegal_word_w_below_2``,

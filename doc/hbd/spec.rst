@@ -137,7 +137,11 @@ L > K                                  ``hbd_illegal_l_greater_than_k``
 =====================================  ====================================================
 
 A set may break several rules at once (NT = 3 with L = 3 breaks the NT range
-and L > K); each broken rule is named.
+and L > K); each broken rule is named. The shared cells check their own
+parameters too, so some illegal sets also name a cell's rule beside the
+block's: L > K also stops with ``dsp_illegal_l_out_of_range`` from
+``dsp_coeff_bank``, BOUT > BACC also with ``dsp_illegal_bout_out_of_range``
+from ``dsp_final_add``.
 
 Ports
 =====
@@ -536,7 +540,11 @@ into gates.
 Each stage holds at most one multiply (the lane product) or two BACC-wide
 adds (each tree stage adds (a+b)+(c+d)); the fetch stage holds a read
 multiplexer on registered addresses followed by one BIN+1-bit add, the
-round stage one BACC+1-bit add and the saturation compare.
+round stage the decode of the half-LSB constant from Qout, one BACC+1-bit
+add, the arithmetic right shift by Qout (a ceil(log2 BACC)-level barrel
+shifter) and the saturation compare. The round stage is the longest of the
+final adder; the lane accumulator and the round stage are the worst paths
+of the floorplan timing runs.
 
 Advance
 -------

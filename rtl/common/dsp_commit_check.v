@@ -29,8 +29,8 @@ module dsp_commit_check #(
   localparam CC_IDX_W = $clog2(NWORDS);
   localparam CC_LAST_IDX_I = NWORDS - 1;
   localparam [CC_IDX_W-1:0] CC_LAST_IDX = CC_LAST_IDX_I[CC_IDX_W-1:0];
-  // S never wraps: NWORDS magnitudes of at most 2^(WORD_W-1), scaled by 2^WEIGHT_LOG2, stay
-  // below 2^(WORD_W+WEIGHT_LOG2+ceil(log2 NWORDS)-1); the fixed term takes one bit more.
+  // S never wraps: NWORDS magnitudes of at most 2^(WORD_W-1), scaled by 2^WEIGHT_LOG2, sum to
+  // at most 2^(WORD_W+WEIGHT_LOG2+ceil(log2 NWORDS)-1); the fixed term takes one bit more.
   localparam CC_SUM_W = WORD_W + WEIGHT_LOG2 + $clog2(NWORDS) + FIXED_EN;
   // The walk starts from the fixed term (zero without one), so it costs no adder.
   localparam [CC_SUM_W-1:0] CC_SUM_INIT = (FIXED_EN != 0) ?

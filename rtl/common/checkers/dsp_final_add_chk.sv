@@ -149,10 +149,10 @@ module dsp_final_add_chk #(
   else $error("dsp_final_add: result valid when reset releases");
 
   c_saturate_high :
-  cover property (advance && sum_valid && sum_defined && result_now == MW'(OUT_MAX));
+  cover property (advance && sum_valid && sum_defined && clamped_now && result_now == MW'(OUT_MAX));
 
   c_saturate_low :
-  cover property (advance && sum_valid && sum_defined && result_now == MW'(OUT_MIN));
+  cover property (advance && sum_valid && sum_defined && clamped_now && result_now == MW'(OUT_MIN));
 
   c_clamped :
   cover property (res_valid && res_sat);

@@ -3,8 +3,8 @@
 A family of fixed-point signal-processing blocks in Verilog-2005 for the digital front end behind
 sigma-delta and SAR converters. Every block is usable alone: samples arrive on AXI4-Stream,
 results leave on AXI4-Stream, and the coefficients and controls sit behind AXI4-Lite. The blocks
-share three cells (a reset synchroniser, a two-entry stream buffer and an AXI4-Lite slave front
-end) and nothing else. The documents of every block are listed in [doc/index.rst](doc/index.rst).
+share six cells (a reset synchroniser, a two-entry stream buffer, an AXI4-Lite slave front end,
+and the folded filters' commit check, coefficient bank and final adder) and nothing else. The documents of every block are listed in [doc/index.rst](doc/index.rst).
 
 ## Blocks
 
@@ -15,10 +15,12 @@ end) and nothing else. The documents of every block are listed in [doc/index.rst
 | `cic` | `cic_top` | Hogenauer CIC decimator, NCH channels, run-time decimation ratio, one-bit or multi-bit input | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
 | `bq` | `bq_top` | cascade of second-order IIR sections in direct form I on L time-shared MAC engines, stability check on commit | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
 | `lat` | `lat_top` | M-stage FIR lattice with programmable reflection coefficients on E stage engines, the coefficient swap following the wavefront | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
-| `hbd` | | polyphase half-band decimator | not yet built |
+| `hbd` | `hbd_top` | polyphase half-band decimator: K unique taps pre-added on L time-shared lanes over an even-phase buffer, the centre tap as a shift of the delayed odd phase, commit check on the full tap set | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
 
-The shared cells are `dsp_reset_sync`, `dsp_skid_buf` and `dsp_axil_slave` in `rtl/common/`,
-specified in [doc/common/spec.rst](doc/common/spec.rst).
+The shared cells are `dsp_reset_sync`, `dsp_skid_buf`, `dsp_axil_slave`, `dsp_commit_check`,
+`dsp_coeff_bank` and `dsp_final_add` in `rtl/common/`, specified in
+[doc/common/spec.rst](doc/common/spec.rst). The last three are the FIR core's commit check,
+active bank and final adder, generalised; the FIR core and the half-band decimator both use them.
 
 ## Layout
 
@@ -26,7 +28,7 @@ specified in [doc/common/spec.rst](doc/common/spec.rst).
 |---|---|
 | rtl/common/ | the shared cells; `checkers/` the bound checkers of the cells and the generic AXI4-Stream and AXI4-Lite protocol checkers |
 | rtl/BLK/ | one block: its RTL (one module per file), `BLK_params.vh` and `BLK_regs.vh`, `BLK_rtl.f` (synthesis file list, the common cells included), `BLK_lint.vlt` (lint waivers with reasons), `BLK.mk` (its lint, elab and flow sets and sign-off checks); `checkers/` its bound SystemVerilog checkers and `BLK_checkers.f`, never synthesised |
-| tests/lib/ | the simulation runner, the testbench helpers and the coverage check shared by every block |
+| tests/lib/ | the simulation runner, the bench helpers, the top-level testbench routines (stream flow, AXI4-Lite access, port monitor; `dsptb.py`), the elaboration-check machinery and the coverage check shared by every block |
 | tests/common/ | unit tests of the shared cells |
 | tests/BLK/ | `model/` the bit-true Python model and its tests, `unit/` a cocotb unit test per unit, `top/` the top-level testbench, `elab/` the elaboration checks of illegal parameter sets; for the FIR also `coverage/`, `mutants/`, `gate/` |
 | formal/common/, formal/BLK/ | SymbiYosys harnesses |
@@ -45,7 +47,7 @@ bash .ci/run                                   # installs the Python packages, t
 make lint test elab coverage formal mutants    # the test command
 ```
 
-Every target takes the blocks in turn (`fir ogc cic bq lat` and the shared cells);
+Every target takes the blocks in turn (`fir ogc cic bq lat hbd` and the shared cells);
 `make <target> BLOCK=<name>` restricts it to one block, `BLOCK=common` to the shared cells.
 
 - `make lint`: Verilator `--lint-only -Wall` and slang (warnings are errors) over each block's RTL
@@ -147,7 +149,6 @@ one write and one read outstanding, as before: its register timing did not chang
 
 Every feature not yet built, failing test, missed target and known weakness, one line each.
 
-- The polyphase half-band decimator (`hbd`) is not yet built.
 - `ogc`, `cic`, `bq`, `lat`: coverage, formal proofs, mutants, the layout and the gate-level checks are
   not yet set up; `make coverage`, `formal`, `mutants` and `pnr` skip these blocks for that
   reason (their `BLK_SIGNOFF` in `rtl/BLK/BLK.mk` is empty).
@@ -164,17 +165,8 @@ Every feature not yet built, failing test, missed target and known weakness, one
   parameter sets; continuous assignments and untaken generate alternatives are not measured.
 - The BC corner's hold figure rests on the platform's BC library set, which the flow reports
   (STA-1111) as a different release from the WC set, with different arcs for XOR2, XNOR2 and HAxp5.
-- `bq`: the commit check tests the stability triangle with the coefficients at the fixed scale
-  2^(BCOEFF-2); a section's feedback is scaled by 2^SHIFT[s], so the check is exact for
-  SHIFT[s] = BCOEFF-2, conservative above it and can accept an unstable section below it (the
-  integration guide keeps SHIFT at BCOEFF-2).
 - `bq`: a commit accepted while more than one engine is in use drains the cascade before the swap,
   one gap of at most (E-1) * 5 * ceil(SECTIONS/L) cycles per commit at full load.
-- `bq`: the unit test `test_bq_seq_final_flag_sim` fails (marked xfail): `seq_final_s1` is high
-  only on the b0 slot of the cascade's last section, where the specification says it marks every
-  slot of that section; no output depends on the other slots.
-- `cic`: `s_axis_tready` is the AND of three flops (input buffer room, run state, ENABLE) rather
-  than a single flop; no input port reaches it.
 - `lat`: at full load with s_axis always valid, outputs leave in pairs (at the defaults 2 cycles
   apart, then 14) at the average rate of one per ceil(M/E) cycles; they are evenly spaced only when
   samples arrive exactly ceil(M/E) cycles apart, and the constant latency 2M + 5 holds for samples
@@ -185,4 +177,6 @@ Every feature not yet built, failing test, missed target and known weakness, one
   register routines, stream set-up, scoreboards); only the runner, the bench helpers and the
   elaboration checks are shared so far (tests/lib/).
 - `cic`: the per-channel integrator and comb state is addressed by the registered channel index
-  instead of rotating, so that an early TLAST can restart the channel count without dead cycles.
+  instead of rotating through the stage (a decision, specification "Channels and frames"): an
+  early TLAST restarts the channel count with no dead cycle, and only one state word per stage
+  changes per sample.
