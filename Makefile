@@ -72,15 +72,15 @@ lint-%:
 
 # ------------------------------------------------------------------------------------- test
 # The whole suite once, in parallel: every simulation with assertions, the bound checkers,
-# random initial state and line and branch coverage (read afterwards by make coverage). The
-# blocks' test files share names (test_top.py), so pytest imports them by path.
+# random initial state and line and branch coverage (read afterwards by make coverage), all
+# under $(BUILD). The blocks' test files share names (test_top.py), so pytest imports them by path.
 TEST_DIRS := $(wildcard $(if $(WITH_COMMON),tests/common) $(addprefix tests/,$(BLOCKS)))
 
 test:
 	rm -rf $(addprefix $(BUILD)/sim/,$(if $(WITH_COMMON),common) $(BLOCKS)) $(BUILD)/test
 	mkdir -p $(BUILD)/test
-	$(PYTHON) -m pytest -q -p no:cacheprovider --import-mode=importlib -n $(JOBS) \
-	  --junitxml=$(BUILD)/test/pytest.xml \
+	DSP_BUILD_DIR=$(BUILD) $(PYTHON) -m pytest -q -p no:cacheprovider --import-mode=importlib \
+	  -n $(JOBS) --junitxml=$(BUILD)/test/pytest.xml \
 	  $(foreach d,$(TEST_DIRS),--ignore=$(d)/gate) $(TEST_DIRS)
 
 # ------------------------------------------------------------------------------------- elab

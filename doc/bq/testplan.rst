@@ -305,6 +305,51 @@ unused engine held             an unused engine's registers watched while stream
 sections past SECTIONS held    history words past an engine's sections watched (NSEC > 1)
 =============================  ==============================================================
 
+Coverage
+========
+
+``make coverage BLOCK=bq`` reads the coverage data that ``make test`` left
+(it runs no simulation and fails when the data are older than a source) and
+merges, per source file, every point of ``rtl/bq/*.v`` from every bq
+simulation: the ten unit builds and the five top-level sets. Verilator counts
+the statement blocks and ``case`` items of procedural code (line points) and
+both outcomes of every ``if`` and of every ``?:``, in continuous assignments
+too (branch points); generate alternatives that a set does not elaborate are
+not points.
+``bq_top.v`` has no procedural code and no point. The check fails below 90 %
+of the line or of the branch points, on an exclusion without a reason
+(``tests/bq/coverage/exclusions.txt``), when a bq pytest case did not pass,
+or unless ``test_cover_summary`` ran and passed with every required cover
+point hit in each top-level set.
+
+=======================  ===========  =============
+file                     line points  branch points
+=======================  ===========  =============
+bq_coeff_bank.v          18/18        14/14
+bq_commit_check.v        14/14        26/26
+bq_engine.v              37/37        50/50
+bq_out.v                 5/5          7/7
+bq_regs.v                14/14        12/12
+bq_seq.v                 7/7          12/12
+total                    95/95        121/121
+=======================  ===========  =============
+
+One point is excluded: in ``bq_out.v`` the ``?:`` outcome that clamps a
+result to -2^(BOUT-1). With BOUT <= BDATA (an elaboration rule) the rounded
+value (y + 2^(D-1)) >> D, D = BDATA - BOUT, of any BDATA-bit y is at least
+-2^(BOUT-1), so the output never saturates low (at D = 0 it never saturates
+at all); only the high clamp is reachable, and it is hit. Without the
+exclusion the branch figure is 121/122 (99.2 %).
+
+Two line points, the ``default`` items of the commit check's state ``case``
+and of the bank's slot ``case``, are reached only while the design evaluates
+from its random power-up state before the first reset edge (and, in the bank's
+unit test, while the slot input is still undriven): after reset the state
+register holds IDLE, CHECK or SWAP_PENDING and the sequencer issues slots 0 to
+4 only. They are defensive defaults; the exclusion rule cannot take them out,
+because the simulations hit them at power-up. Counted as not hit, the line
+figure is 93/95 (97.9 %).
+
 Not tested, and why
 ===================
 

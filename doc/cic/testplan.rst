@@ -270,6 +270,30 @@ Each top-level simulation writes its cover counts and measurements
 (latency per rate, idle toggles, DC results, response error, SQNR) to
 ``top_results.json`` in its build folder.
 
+Coverage
+========
+
+``make coverage BLOCK=cic`` reads the line and branch points that Verilator
+recorded in every simulation of ``make test`` under ``tests/cic`` (unit and
+top-level sets), keeps those of ``rtl/cic/*.v``, merges each source line over
+instances, parameter sets and tests, and fails below 90 % of the lines or of
+the branches, when a pytest case of ``tests/cic`` did not pass, or when
+``test_cover_summary`` did not run and pass in every top-level simulation.
+Verilator counts statement blocks and branches of procedural code; continuous
+assignments and generate alternatives are not measured (``cic_top`` has no
+point of its own).
+
+Measured: 53/53 lines and 96/96 branches (100 %) over ``cic_comb``,
+``cic_decim``, ``cic_frame``, ``cic_integrator``, ``cic_regs`` and
+``cic_round``, from the existing unit and top-level tests with no test
+added.
+The unit sets reach every point of their own builds; the one-bit input
+mapping of ``cic_frame`` (``g_one_bit``, BIN = 1) and the output without sign
+extension of ``cic_round`` (``g_no_ext``, BOUT a multiple of 8) are built
+only at top-level sets (bin1; defaults and wide, BOUT = 24 and 32), which
+reach them.
+``tests/cic/coverage/exclusions.txt`` holds no exclusion.
+
 Run time
 ========
 

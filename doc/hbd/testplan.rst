@@ -383,6 +383,45 @@ the S values at the bound, the alternating-input peak and error, the
 lane-hold counts, the number of signals walked and the idle toggles, and
 the measured and predicted SQNR with the largest error against its bound.
 
+Coverage
+========
+
+``make coverage BLOCK=hbd`` reads the coverage data that ``make test`` left
+(it runs no simulation and fails when the data are older than a source) and
+merges, per source file, every point of ``rtl/hbd/*.v`` from every hbd
+simulation: the six unit builds and the five top-level sets. Verilator counts
+the statement blocks and ``case`` items of procedural code (line points) and
+both outcomes of every ``if`` and of every ``?:``, in continuous assignments
+too (branch points); generate alternatives that a set does not elaborate are
+not points.
+``hbd_top.v`` has no procedural code and no point. The check fails below 90 %
+of the line or of the branch points, on an exclusion without a reason
+(``tests/hbd/coverage/exclusions.txt``), when an hbd pytest case did not
+pass, or unless ``test_cover_summary`` ran and passed with every required
+cover point hit in each top-level set.
+
+=======================  ===========  =============
+file                     line points  branch points
+=======================  ===========  =============
+hbd_final_add.v          3/3          6/6
+hbd_lane.v               3/3          8/8
+hbd_regs.v               11/11        8/8
+hbd_sample_buf.v         6/6          10/10
+hbd_stream_ctl.v         28/28        56/56
+total                    51/51        88/88
+=======================  ===========  =============
+
+No point is excluded. Three of the branch points are reached only while the
+design evaluates from its random power-up state, before the first reset
+edge: the zero outcome of the guarded even-buffer reads (``?:`` on the a and b
+read addresses) and of the guarded centre read in ``hbd_sample_buf.v``, which
+elaborate only where 2K or K is not a power of two. After reset the stream
+control never presents an even address at or above 2K or an odd pointer at or
+above K (the bound checker of the sample buffer asserts both on every edge),
+so no stimulus reaches them; they are defensive guards. The exclusion rule
+cannot take them out, because the top-level simulations hit them at power-up.
+Counted as not hit, the branch figure is 85/88 (96.6 %).
+
 Not tested, and why
 ===================
 

@@ -294,6 +294,24 @@ error power                       within 1 dB of the prediction               te
 Each top-level simulation writes its cover counts and measurements to
 ``top_results.json`` in its build folder.
 
+Coverage
+========
+
+``make coverage BLOCK=lat`` reads the line and branch points that Verilator
+recorded in every simulation of ``make test`` under ``tests/lat`` (unit and
+top-level sets), keeps those of ``rtl/lat/*.v``, merges each source line over
+instances, parameter sets and tests, and fails below 90 % of the lines or of
+the branches, when a pytest case of ``tests/lat`` did not pass, or when
+``test_cover_summary`` did not run and pass in every top-level simulation.
+Verilator counts statement blocks and branches of procedural code; continuous
+assignments and generate alternatives are not measured (``lat_top`` has no
+point of its own).
+
+Measured: 45/45 lines and 60/60 branches (100 %) over ``lat_coeff_bank``,
+``lat_engine``, ``lat_out``, ``lat_regs`` and ``lat_seq``, from the existing
+unit and top-level tests with no test added; the unit tests alone reach every
+point. ``tests/lat/coverage/exclusions.txt`` holds no exclusion.
+
 Run time
 ========
 

@@ -260,6 +260,27 @@ ignored, stalls with _s3 full, admission while _s3 leaves, bypass, clamps,
 early and missing TLAST, idle inside an open frame, commit waiting, BYPASS
 change) and fail if one is zero.
 
+Coverage
+========
+
+``make coverage BLOCK=ogc`` reads the line and branch points that Verilator
+recorded in every simulation of ``make test`` under ``tests/ogc`` (unit and
+top-level sets), keeps those of ``rtl/ogc/*.v``, merges each source line over
+instances, parameter sets and tests, and fails below 90 % of the lines or of
+the branches, when a pytest case of ``tests/ogc`` did not pass, or when
+``test_cover_summary`` did not run and pass in every top-level simulation.
+Verilator counts statement blocks and branches of procedural code; continuous
+assignments and generate alternatives are not measured (``ogc_top`` has no
+point of its own).
+
+Measured: 46/46 lines and 80/80 branches (100 %) over ``ogc_cal``,
+``ogc_coeff_bank``, ``ogc_datapath``, ``ogc_frame`` and ``ogc_regs``, from the
+existing unit and top-level tests with no test added.
+The unit sets reach every point of their own builds; the sign extension of
+``dp_res_s3`` (``g_sign_ext``, BOUT not a multiple of 8) is built only at the
+top-level sets bout_above_bin and bout_below_bin, which reach it.
+``tests/ogc/coverage/exclusions.txt`` holds no exclusion.
+
 Run time
 ========
 

@@ -11,11 +11,11 @@ and the folded filters' commit check, coefficient bank and final adder) and noth
 | block | top | what it is | state |
 |---|---|---|---|
 | `fir` | `fir_top` | time-shared FIR filter: L MAC lanes serve N taps from a circular sample buffer, commit check of the tap set against the accumulator's range | release 1.0: every feature built; lint, test, elab, coverage, formal, mutants and the layout passed (see "FIR core release 1.0") |
-| `ogc` | `ogc_top` | per-channel offset and gain correction with an offset-calibration accumulator, one sample per cycle | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
-| `cic` | `cic_top` | Hogenauer CIC decimator, NCH channels, run-time decimation ratio, one-bit or multi-bit input | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
-| `bq` | `bq_top` | cascade of second-order IIR sections in direct form I on L time-shared MAC engines, stability check on commit | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
-| `lat` | `lat_top` | M-stage FIR lattice with programmable reflection coefficients on E stage engines, the coefficient swap following the wavefront | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
-| `hbd` | `hbd_top` | polyphase half-band decimator: K unique taps pre-added on L time-shared lanes over an even-phase buffer, the centre tap as a shift of the delayed odd phase, commit check on the full tap set | every unit built and tested at the top; floorplan timing met; coverage, formal, mutants and the layout not yet run |
+| `ogc` | `ogc_top` | per-channel offset and gain correction with an offset-calibration accumulator, one sample per cycle | every unit built and tested at the top; line and branch coverage checked; floorplan timing met; formal, mutants and the layout not yet run |
+| `cic` | `cic_top` | Hogenauer CIC decimator, NCH channels, run-time decimation ratio, one-bit or multi-bit input | every unit built and tested at the top; line and branch coverage checked; floorplan timing met; formal, mutants and the layout not yet run |
+| `bq` | `bq_top` | cascade of second-order IIR sections in direct form I on L time-shared MAC engines, stability check on commit | every unit built and tested at the top; line and branch coverage checked; floorplan timing met; formal, mutants and the layout not yet run |
+| `lat` | `lat_top` | M-stage FIR lattice with programmable reflection coefficients on E stage engines, the coefficient swap following the wavefront | every unit built and tested at the top; line and branch coverage checked; floorplan timing met; formal, mutants and the layout not yet run |
+| `hbd` | `hbd_top` | polyphase half-band decimator: K unique taps pre-added on L time-shared lanes over an even-phase buffer, the centre tap as a shift of the delayed odd phase, commit check on the full tap set | every unit built and tested at the top; line and branch coverage checked; floorplan timing met; formal, mutants and the layout not yet run |
 
 The shared cells are `dsp_reset_sync`, `dsp_skid_buf`, `dsp_axil_slave`, `dsp_commit_check`,
 `dsp_coeff_bank` and `dsp_final_add` in `rtl/common/`, specified in
@@ -60,11 +60,12 @@ Every target takes the blocks in turn (`fir ogc cic bq lat hbd` and the shared c
   loop, undriven or multiply driven net.
 - `make coverage`: reads the coverage data and the pytest report that `make test` left (it fails
   when they are missing or older than a source, and never runs a simulation); fails below 90 % of
-  the lines or branches of the FIR core's RTL or of the shared cells' RTL (the cells' points come
-  from every block's simulations), on an exclusion without a reason
-  (`tests/BLK/coverage/exclusions.txt`, both empty), or when the FIR's top-level cover-point
-  checks did not run and pass. Verilator counts statement blocks and branches of procedural code;
-  continuous assignments and generate alternatives are not measured.
+  the lines or branches of any block's RTL or of the shared cells' RTL (a block's points come from
+  its own simulations, the cells' from every block's), on an exclusion without a reason or one
+  that matches no point (`tests/BLK/coverage/exclusions.txt`: one exclusion, in `bq`), or when a
+  block's top-level cover-point test did not run and pass in every top-level set. Verilator counts
+  statement blocks and branches of procedural code; continuous assignments and generate
+  alternatives are not measured.
 - `make formal`: SymbiYosys proves the key control properties of the shared skid buffer and AXI4-Lite
   slave and of the FIR core's commit check, stream control and register file
   ([doc/fir/formal.rst](doc/fir/formal.rst)), the commit check and the register file at the
@@ -97,8 +98,11 @@ cores and 100 minutes on two with all six blocks.
 ## FIR core release 1.0
 
 The FIR core ([specification](doc/fir/spec.rst), [integration guide](doc/fir/integration.rst),
-[test plan](doc/fir/testplan.rst)) is complete: every feature of its specification is built, and
-the release checks below were run on the RTL of this release.
+[test plan](doc/fir/testplan.rst)) is complete: every feature of its specification is built. Its
+commit check, active bank and final adder are now the shared cells `dsp_commit_check`,
+`dsp_coeff_bank` and `dsp_final_add` at the FIR's settings; the release checks below were run
+again on that RTL (the figures are from those runs) and every FIR test passes with its
+expectations unchanged.
 
 | parameter | default | range | meaning |
 |---|---|---|---|
@@ -121,10 +125,10 @@ one write and one read outstanding, as before: its register timing did not chang
 | SQNR against lfilter, three tap sets | within 1 dB of the reference document's expression | within 0.35 dB at every top-level parameter set | `make test` (tests/fir/top `test_sqnr_design_sets`, tests/fir/model) |
 | datapath toggles with s_axis idle | 0 | 0 over 200 idle cycles, every signal of the design | `make test` (tests/fir/top `test_zero_toggles_idle`) |
 | RTL line and branch coverage | 90 % | rtl/fir: 64/64 lines, 98/98 branches; rtl/common (from every block's simulations): 13/13 lines, 46/46 branches (100 %); no exclusion | `make coverage` |
-| formal proofs | every task PASS | 24 of 24 tasks PASS (the shared skid buffer and AXI4-Lite slave; the FIR commit check and register file at N = 32 and at small N, the stream control), each property also a concurrent assertion run in simulation | `make formal` |
-| mutants | every mutant killed, at most two waived | 29 killed, 1 waived (M05: the AR address register loads on ARVALID, functionally equivalent); five of the drawn lines now sit in the shared cells they moved to | `make mutants` |
-| layout at 300 MHz on ASAP7, defaults | no negative slack at WC and BC, routed, no DRC | worst setup slack +1446 ps (WC) and +1681 ps (BC), worst hold slack +48.9 ps (WC) and +10.8 ps (BC), every net routed, 0 DRC violations; 13,736 cells after synthesis, 1,813 um2 placed | `make pnr BLOCK=fir` |
-| synthesised netlist from X in Icarus | every control output known through reset; one top-level test bit-exact | both pass: readies rise on the third edge, the stream matches the model | `make gate-sim` (part of `make pnr`) |
+| formal proofs | every task PASS | 24 of 24 tasks PASS (the shared skid buffer and AXI4-Lite slave; the FIR commit check, on `dsp_commit_check` at the FIR's settings, and the register file at N = 32 and at small N; the stream control), each property also a concurrent assertion run in simulation | `make formal` |
+| mutants | every mutant killed, at most two waived | 29 killed, 1 waived (M05: the AR address register loads on ARVALID, functionally equivalent); eighteen of the drawn lines now sit in the shared cells they moved to, each fault unchanged | `make mutants` |
+| layout at 300 MHz on ASAP7, defaults | no negative slack at WC and BC, routed, no DRC | worst setup slack +1435 ps (WC) and +1675 ps (BC), worst hold slack +43.3 ps (WC) and +8.3 ps (BC), every net routed, 0 DRC violations; 13,905 cells after synthesis, 1,832 um2 placed | `make pnr BLOCK=fir` |
+| synthesised netlist from X in Icarus | every control output known through reset; one top-level test bit-exact | both pass (2 of 2): readies rise on the third edge, the stream matches the model | `make gate-sim` (part of `make pnr`) |
 
 ## Companion blocks: measured figures
 
@@ -141,17 +145,30 @@ one write and one read outstanding, as before: its register timing did not chang
 | lat | cycles per output, full load | ceil(M/E) | one output per ceil(M/E) cycles on average (outputs leave in pairs unless samples arrive exactly ceil(M/E) apart) at the five top-level sets | `make test` (tests/lat/top) |
 | lat | latency | constant | 2M + 5 edges for samples at least ceil(M/E) cycles apart | `make test` (tests/lat/top) |
 | lat | error power against lfilter with the step-up taps | within 1 dB of the prediction | within 0.4 dB | `make test` (tests/lat/top) |
-| lat | floorplan, WC setup slack at 300 MHz | not negative | +1603 ps at the defaults (8,719 cells, 1,072 um2), +1257 ps at M = E = 32 BIN = 24 BK = 24 GUARD = 8 BOUT = 32 (386,709 cells, 45,145 um2) | `make floorplan BLOCK=lat` |
+| lat | floorplan, WC setup slack at 300 MHz | not negative | +1603 ps at the defaults (8,719 cells, 1,072 um2), +1257 ps at M = E = 32 BIN = 24 BK = 24 GUARD = 8 BOUT = 32 (386,709 cells, 45,145 um2), +1301 ps at the same widths with E = 1 (29,947 cells, 3,707 um2) | `make floorplan BLOCK=lat` |
 | bq | latency | constant | 5 * SECTIONS + 8 | `make test` (tests/bq/top) |
 | bq | floorplan, WC setup slack at 300 MHz | not negative | +1586 ps at the defaults (14,996 cells, 1,783 um2), +1408 ps at NSEC = L = 8 BIN = 24 BCOEFF = 24 BDATA = 32 BACC = 64 BOUT = 32 (90,253 cells, 10,746 um2) | `make floorplan BLOCK=bq` |
+| hbd | cycles per output, full load | max(2, P) | 2 at the defaults (one input sample per cycle), 3 at NT = 19 L = 2, 6 at L = 1, 2 at P = 1 (NT = 23 L = 6) and at NT = 27 L = 4 | `make test` (tests/hbd/top) |
+| hbd | latency | constant, P + 6 + T | 9 at the defaults, 10 at NT = 19 L = 2, 13 at L = 1, 9 at P = 1, 10 at NT = 27 L = 4 | `make test` (tests/hbd/top) |
+| hbd | SQNR against lfilter then decimation by two, three remez half-band designs | within 1 dB of the reference document's expression | within 0.41 dB at every top-level set | `make test` (tests/hbd/top, tests/hbd/model) |
+| hbd | datapath toggles with s_axis idle | 0 | 0 at every top-level set, every signal of the design | `make test` (tests/hbd/top) |
+| hbd | floorplan, WC setup slack at 300 MHz | not negative | +1586 ps at the defaults (17,233 cells, 1,999 um2), +996 ps at NT = 127 L = 16 BIN = 24 BCOEFF = 24 BACC = 56 BOUT = 32 (138,028 cells, 15,847 um2) | `make floorplan BLOCK=hbd` |
 
 ## Known issues
 
 Every feature not yet built, failing test, missed target and known weakness, one line each.
 
-- `ogc`, `cic`, `bq`, `lat`: coverage, formal proofs, mutants, the layout and the gate-level checks are
-  not yet set up; `make coverage`, `formal`, `mutants` and `pnr` skip these blocks for that
-  reason (their `BLK_SIGNOFF` in `rtl/BLK/BLK.mk` is empty).
+- `ogc`, `cic`, `bq`, `lat`, `hbd`: formal proofs, mutants, the layout and the gate-level checks
+  are not yet set up; `make formal`, `mutants` and `pnr` skip these blocks for that reason (their
+  `BLK_SIGNOFF` in `rtl/BLK/BLK.mk` names coverage only).
+- Coverage: every simulation starts from random register values, so a point reached only before
+  the first reset counts as hit. Three such points are known: the out-of-range zero of the
+  guarded reads of `hbd_sample_buf` (counted as missed, `hbd` branches are 85/88) and the
+  `default` items of two `case` statements of `bq_commit_check` and `bq_coeff_bank` (counted as
+  missed, `bq` lines are 93/95); both stay above the 90 % threshold.
+- `bq`: the clamp to the negative limit in `bq_out` can never act (BOUT <= BDATA, so the rounded
+  value never falls below -2^(BOUT-1)); its branch is excluded from coverage with that reason
+  rather than removed from the RTL.
 - FIR: stalls land only at pass indices 0..min(P-1, 3+T): `advance` falls only when a result
   reaches the round stage with the output buffer full (specification, "Stall in the middle of a
   pass"). At the defaults passes 5..7, and at N = 33 L = 4 passes 5..8 (the ragged pass among
@@ -171,8 +188,6 @@ Every feature not yet built, failing test, missed target and known weakness, one
   apart, then 14) at the average rate of one per ceil(M/E) cycles; they are evenly spaced only when
   samples arrive exactly ceil(M/E) cycles apart, and the constant latency 2M + 5 holds for samples
   at least that far apart.
-- `lat`: the floorplan timing runs cover the defaults and M = E = 32 at the widest widths; the
-  widest widths at E = 1 (a 32-way state multiplexer in front of each multiplier) were not timed.
 - The top-level testbenches of the companion blocks repeat parts of the FIR core's (AXI4-Lite
   register routines, stream set-up, scoreboards); only the runner, the bench helpers and the
   elaboration checks are shared so far (tests/lib/).
