@@ -1,13 +1,19 @@
 """Top-level testbench routines shared by every block: cover points, stream pause patterns, the
-AXI4-Stream and AXI4-Lite port monitor, a hand-driven AXI4-Lite master, and the testbench base
-class with clock and reset, register access with response checks and stream flow control.
+AXI4-Stream and AXI4-Lite port monitor, a hand-driven AXI4-Lite master, the testbench base class
+with clock and reset, register access with response checks and stream flow control, the
+idle-toggle check, the cover summary of a simulation and the assertion-rewriting scope of its
+pytest entry.
 
 A block's testbench library subclasses PortMonitor (its epoch record and observation points)
 and DspTb (its parameters, register map and reset timing), and keeps only what is its own: the
 scoreboard against its model and its register-level routines.
 """
 
+import contextlib
+import json
 import logging
+import os
+from pathlib import Path
 
 import cocotb
 from cocotb.handle import Immediate
@@ -15,7 +21,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 from cocotbext.axi import (AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame, AxiStreamSink,
                            AxiStreamSource)
 
-from dspbench import CLOCK_PERIOD_NS, Watchdog, start_clock
+from dspbench import CLOCK_PERIOD_NS, ToggleCounter, Watchdog, start_clock
 
 RESP_OKAY = 0
 RESP_SLVERR = 2
@@ -29,11 +35,58 @@ AXIL_MASTER_INPUTS = ("awvalid", "wvalid", "bready", "arvalid", "rready", "awadd
                       "wstrb", "araddr", "arprot")
 
 COVER_COUNTS = {}            # cover point name -> hits, over every test of one simulation
+RESULTS_FILE = "top_results.json"   # the cover counts and measurements of one simulation
+ASSERTION_REWRITE_ENV = "COCOTB_REWRITE_ASSERTION_FILES"
 
 
 def cover(name, hits=1):
     """Count a hit of cover point `name` (the block's test reports COVER_COUNTS at the end)."""
     COVER_COUNTS[name] = COVER_COUNTS.get(name, 0) + hits
+
+
+async def cover_summary(dut, required, measurements, other_cover=False):
+    """The closing test of a simulation: log the hits of every required cover point, write them
+    with the measurements (and, with `other_cover`, the hits of every other point) to
+    RESULTS_FILE in the build folder, and fail if a required point was never hit."""
+    start_clock(dut.aclk)
+    Watchdog(dut.aclk, 10, "test_cover_summary")
+    counts = {name: COVER_COUNTS.get(name, 0) for name in required}
+    for name, hits in counts.items():
+        dut._log.info(f"cover {name}: {hits}")
+    results = {"cover": counts}
+    if other_cover:
+        results["other_cover"] = {name: hits for name, hits in COVER_COUNTS.items() if name not in counts}
+    results["measurements"] = measurements
+    Path(RESULTS_FILE).write_text(json.dumps(results, indent=1, default=str))
+    await ClockCycles(dut.aclk, 2)
+    missed = [name for name, hits in counts.items() if hits == 0]
+    assert not missed, f"cover points not hit: {missed}"
+
+
+async def check_idle_toggles(dut, signals, cycles, label):
+    """No signal of `signals` (collect_signals) changes in `cycles` cycles with the block idle;
+    logs the count and returns it (0)."""
+    counter = ToggleCounter(signals)
+    toggles = await counter.count(dut.aclk, cycles)
+    worst = sorted(counter.toggles.items(), key=lambda item: -item[1])[:10]
+    dut._log.info(f"{label}: {toggles} toggles in {cycles} idle cycles")
+    assert toggles == 0, f"{label}: {toggles} toggles in {cycles} idle cycles: {worst}"
+    return toggles
+
+
+@contextlib.contextmanager
+def rewrite_assertions_only(files):
+    """pytest entry: cocotb rewrites the assertions of `files` (space-separated names) only,
+    not of every module the simulation imports, which costs CPU."""
+    previous = os.environ.get(ASSERTION_REWRITE_ENV)
+    os.environ[ASSERTION_REWRITE_ENV] = files
+    try:
+        yield
+    finally:
+        if previous is None:
+            del os.environ[ASSERTION_REWRITE_ENV]
+        else:
+            os.environ[ASSERTION_REWRITE_ENV] = previous
 
 
 def _signed(value, bits):
@@ -173,6 +226,7 @@ class PortMonitor:
     """
 
     HAS_TLAST = False
+    TRACK_COMMIT_STALL = False   # True: each COMMIT.START write opens the commit-stall watch
 
     def __init__(self, tb):
         self.tb = tb
@@ -180,6 +234,7 @@ class PortMonitor:
         self.params = tb.params
         self.edge = 0
         self.reset_generation = 0
+        self.commit_pending_stalled = None   # None: no commit open; else: an m_axis stall seen meanwhile
         self.epoch = self.make_epoch(0)
         self._clear_bus_state()
 
@@ -197,6 +252,7 @@ class PortMonitor:
         self.reset_generation += 1
         self.epoch = self.make_epoch(self.edge)
         self._clear_bus_state()
+        self.commit_pending_stalled = None
         self.epoch_started()
         return old
 
@@ -205,6 +261,25 @@ class PortMonitor:
 
     def in_flight(self):
         return len(self.epoch.samples) - len(self.epoch.words)
+
+    # The "swap while m_axis stalled" cover point: a commit open across an m_axis stall that
+    # froze the engine, then its swap. With TRACK_COMMIT_STALL, on_write_done opens the watch;
+    # the block's apply_points calls the other two.
+    def track_commit_write(self, write):
+        """A COMMIT.START write opens the watch."""
+        if self.epoch.is_commit_write(write):
+            self.commit_pending_stalled = False
+
+    def track_commit_stall(self, sample):
+        """From apply_points, on a cycle with the engine's advance low: an m_axis stall counts."""
+        if sample["m_stalled"] and self.commit_pending_stalled is not None:
+            self.commit_pending_stalled = True
+
+    def track_commit_swap(self):
+        """From apply_points, on the swap: the cover point if a stall came first; the watch closes."""
+        if self.commit_pending_stalled:
+            cover("swap while m_axis stalled")
+        self.commit_pending_stalled = None
 
     async def watch(self):
         dut = self.dut
@@ -276,8 +351,11 @@ class PortMonitor:
         """Hook: a write executed (its response presented; b_edge not known yet)."""
 
     def on_write_done(self, write):
-        """Hook: the write's B handshake; by default the write joins the epoch's record."""
+        """Hook: the write's B handshake; by default the write joins the epoch's record (and,
+        with TRACK_COMMIT_STALL, a COMMIT.START write opens the commit-stall watch)."""
         self.epoch.writes.append(write)
+        if self.TRACK_COMMIT_STALL:
+            self.track_commit_write(write)
 
     def on_s_beat(self, data, last, edge):
         self.epoch.s_edges.append(edge)
@@ -405,6 +483,22 @@ class RawAxiLite:
         resp, data = await self._response("r", r_delay)
         return data, resp
 
+    async def hold_write_response(self, addr, data, cycles=4):
+        """A full-word write whose B response is left waiting: BREADY low, AW and W together,
+        BVALID checked high `cycles` edges after the handshake; returns one edge later."""
+        dut = self.dut
+        dut.s_axil_bready.value = 0
+        await RisingEdge(dut.aclk)
+        dut.s_axil_awaddr.value = addr
+        dut.s_axil_wdata.value = _unsigned(data, 32)
+        dut.s_axil_wstrb.value = 0xF
+        await self._handshake(["aw", "w"])
+        for _ in range(cycles):
+            await RisingEdge(dut.aclk)
+        await ReadOnly()
+        assert int(dut.s_axil_bvalid.value) == 1, "no B response for a write"
+        await RisingEdge(dut.aclk)
+
 
 # ------------------------------------------------------------------------------ the testbench
 class DspTb:
@@ -412,8 +506,9 @@ class DspTb:
     response checks, stream flow control and drain.
 
     The class attributes are where blocks differ: the reset release timing of the readies, the
-    STATUS/COMMIT registers, the STATUS poll limit and the drain margin. Hooks: make_monitor,
-    reset_covers, on_reset, drain_latency, drain_limit, advance_handle, input_word.
+    STATUS/COMMIT registers, the STATUS poll limit, the drain margin and the cycles of a frozen
+    engine. Hooks: make_monitor, reset_covers, on_reset, drain_latency, drain_limit,
+    advance_handle, input_word.
     """
 
     POWER_UP_IMMEDIATE = False   # drive aclk/aresetn/valid/ready before the first evaluation
@@ -427,6 +522,7 @@ class DspTb:
     COMMIT_START = 0x1
     STATUS_POLL_LIMIT = 2000     # STATUS reads before a commit that never finishes fails the test
     DRAIN_MARGIN = 2             # idle edges past the latency before a drain is complete
+    FROZEN_CYCLES = 4            # cycles of advance low that count as a frozen engine
 
     def __init__(self, dut, params, rng, watchdog_cycles, name, in_bits, in_width, axil_master=True):
         self.dut = dut
@@ -670,9 +766,9 @@ class DspTb:
                              f"({self.accepted()} samples accepted)")
 
     def stream_idle(self):
-        """Nothing queued on s_axis and every accepted sample has left on m_axis."""
-        epoch = self.epoch
-        return self.source.empty() and self.source.idle() and len(epoch.words) == len(epoch.samples)
+        """Nothing queued on s_axis and every output of the accepted samples has left on m_axis
+        (the monitor's in_flight: one output a sample unless the block's monitor says otherwise)."""
+        return self.source.empty() and self.source.idle() and self.monitor.in_flight() == 0
 
     def drain_latency(self):
         """Hook: the idle latency in cycles (a drain waits this plus DRAIN_MARGIN quiet edges)."""
@@ -712,18 +808,44 @@ class DspTb:
         """Hook: the block's pipeline advance signal."""
         raise NotImplementedError
 
-    async def wait_frozen(self, limit_cycles):
-        """Wait until s_axis_tready is low and the advance has been low for a few cycles."""
+    async def _advance_low_for(self, limit_cycles, cycles, s_ready_low):
+        """True once the advance (and, with `s_ready_low`, s_axis_tready) has been low `cycles`
+        cycles in a row, one edge after; False if that did not happen within `limit_cycles`."""
         advance = self.advance_handle()
-        frozen = 0
+        low = 0
         for _ in range(limit_cycles):
             await RisingEdge(self.dut.aclk)
             await ReadOnly()
-            if not int(advance.value) and not int(self.dut.s_axis_tready.value):
-                frozen += 1
-                if frozen >= 4:
+            if not int(advance.value) and not (s_ready_low and int(self.dut.s_axis_tready.value)):
+                low += 1
+                if low >= cycles:
                     await RisingEdge(self.dut.aclk)
-                    return
+                    return True
             else:
-                frozen = 0
-        raise AssertionError(f"pipeline did not fill within {limit_cycles} cycles with m_axis held")
+                low = 0
+        return False
+
+    async def wait_frozen(self, limit_cycles):
+        """Wait until s_axis_tready is low and the advance has been low for FROZEN_CYCLES cycles."""
+        if not await self._advance_low_for(limit_cycles, self.FROZEN_CYCLES, True):
+            raise AssertionError(f"pipeline did not fill within {limit_cycles} cycles with m_axis held")
+
+    async def wait_advance_low(self, limit_cycles, cycles=None):
+        """Wait until the advance has been low for `cycles` (default FROZEN_CYCLES) cycles in a row."""
+        if cycles is None:
+            cycles = self.FROZEN_CYCLES
+        if not await self._advance_low_for(limit_cycles, cycles, False):
+            raise AssertionError(f"advance did not stay low within {limit_cycles} cycles")
+
+    async def check_no_output(self, cycles):
+        """After a reset: m_axis_tvalid stays low for `cycles` edges (nothing that was in flight
+        comes out), and so does s_axis_tready where the block stays disabled after a reset;
+        returns one edge later."""
+        dut = self.dut
+        for _ in range(cycles):
+            await RisingEdge(dut.aclk)
+            await ReadOnly()
+            assert int(dut.m_axis_tvalid.value) == 0, "m_axis_tvalid rose after reset with no input"
+            if not self.S_READY_AFTER_RESET:
+                assert int(dut.s_axis_tready.value) == 0, "s_axis_tready high after reset"
+        await RisingEdge(dut.aclk)

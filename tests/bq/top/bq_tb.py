@@ -202,10 +202,11 @@ class PortMonitor(dsptb.PortMonitor):
     """The shared port monitor, with the sequencer's advance, admission and issued slot and the
     commit check's swap strobe."""
 
+    TRACK_COMMIT_STALL = True
+
     def __init__(self, tb):
         super().__init__(tb)
         self.stall_slots = {name: 0 for name in SLOT_NAMES}
-        self.commit_pending_stalled = None
         self.swap_count = 0
         self.admits = 0
         self.seq = self.dut.u_seq
@@ -215,20 +216,12 @@ class PortMonitor(dsptb.PortMonitor):
     def make_epoch(self, start_edge):
         return Epoch(self.params, start_edge)
 
-    def epoch_started(self):
-        self.commit_pending_stalled = None
-
     def sample_points(self, sample):
         sample["advance"] = int(self.seq.seq_advance.value)
         sample["admit"] = int(self.seq.seq_admit.value)
         sample["valid_s1"] = int(self.seq.seq_valid_s1.value)
         sample["slot_s1"] = int(self.seq.seq_slot_s1.value)
         sample["swap"] = int(self.commit_check.cc_swap.value)
-
-    def on_write_done(self, write):
-        super().on_write_done(write)
-        if self.epoch.is_commit_write(write):
-            self.commit_pending_stalled = False
 
     def apply_points(self, sample, edge):
         params = self.params
@@ -245,15 +238,12 @@ class PortMonitor(dsptb.PortMonitor):
                 cover("stall between frames")
             if params.L > 1 and sample["valid_s1"] >> 1:
                 cover("stall in a later engine")
-            if sample["m_stalled"] and self.commit_pending_stalled is not None:
-                self.commit_pending_stalled = True
+            self.track_commit_stall(sample)
         if sample["swap"]:
             assert sample["advance"], f"edge {edge}: swap with advance low"
             epoch.swap_edges.append(edge)
             self.swap_count += 1
-            if self.commit_pending_stalled:
-                cover("swap while m_axis stalled")
-            self.commit_pending_stalled = None
+            self.track_commit_swap()
 
 
 class BqTb(DspTb):

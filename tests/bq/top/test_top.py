@@ -5,10 +5,7 @@ output and the latency, count idle toggles, check the error power against scipy'
 count the test plan's cover points.
 """
 
-import contextlib
-import json
 import math
-import os
 import re
 import sys
 from pathlib import Path
@@ -16,8 +13,6 @@ from pathlib import Path
 import cocotb
 import numpy as np
 import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
@@ -25,11 +20,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import bq_reference as ref  # noqa: E402
 import dspsim  # noqa: E402
+from dsptb import check_idle_toggles, cover_summary, rewrite_assertions_only  # noqa: E402
 from bq_model import (  # noqa: E402
     C_A1, C_A2, C_B0, NCOEF, REG_COEFF_BASE, REG_COMMIT, REG_SECTIONS, REG_SHIFT_BASE, REG_STATUS,
     RESP_OKAY, RESP_SLVERR, STATUS_BUSY, STATUS_REJECTED, STATUS_SAT, reset_set, section_stable)
 from bq_tb import (  # noqa: E402
-    COVER_COUNTS, BqTb, RawAxiLite, ToggleCounter, Watchdog, burst_pause, check_epoch, coeff_addr,
+    COVER_COUNTS, BqTb, ToggleCounter, burst_pause, check_epoch, coeff_addr,
     collect_signals, corner_shifts, cover, params_from_env, random_row, random_samples, random_set,
     required_cover_points, resolve_switch, shift_addr, spaced_pause, stall_pause,
     triangle_corners)
@@ -232,11 +228,7 @@ async def test_reset_while_streaming(dut):
         old = await tb.reset()
         assert COVER_COUNTS.get("reset while streaming", 0) > before, "reset did not land mid-stream"
         check_epoch(old, complete=False, label=f"round {round_index} before the reset")
-        for _ in range(params.latency(params.NSEC) + 20):
-            await RisingEdge(dut.aclk)
-            await ReadOnly()
-            assert int(dut.m_axis_tvalid.value) == 0, "m_axis_tvalid rose after the reset with no input"
-        await RisingEdge(dut.aclk)
+        await tb.check_no_output(params.latency(params.NSEC) + 20)
         assert not tb.epoch.samples and not tb.epoch.words
         await tb.check_reset_registers()
         # History is zero: the model from reset matches the next stream exactly, with the same
@@ -576,7 +568,7 @@ async def test_axil_channel_order(dut):
     WSTRB = 0; address bits 1:0 ignored; a reset with a response waiting."""
     tb = BqTb(dut, SEED_CHANNEL_ORDER, 80000, "test_axil_channel_order", axil_master=False)
     params, rng = tb.params, tb.rng
-    bus = RawAxiLite(dut, rng)
+    bus = tb.raw
     await tb.reset()
     orders = ["aw_first", "w_first", "together"]
     regs = tb.regs
@@ -615,17 +607,7 @@ async def test_axil_channel_order(dut):
     data, resp = await bus.read(0xFFC, r_delay=3)
     assert resp == RESP_SLVERR and data == 0, f"unmapped read: resp {resp} data 0x{data:x}"
     # Reset with a B response waiting: BVALID drops, the registers return to reset.
-    dut.s_axil_bready.value = 0
-    await RisingEdge(dut.aclk)
-    dut.s_axil_awaddr.value = coeff_addr(0, C_B0)
-    dut.s_axil_wdata.value = 7
-    dut.s_axil_wstrb.value = 0xF
-    await bus._handshake(["aw", "w"])
-    for _ in range(4):
-        await RisingEdge(dut.aclk)
-    await ReadOnly()
-    assert int(dut.s_axil_bvalid.value) == 1, "no B response for a write"
-    await RisingEdge(dut.aclk)
+    await bus.hold_write_response(coeff_addr(0, C_B0), 7)
     await tb.reset()
     for section in range(params.NSEC):
         data, resp = await bus.read(shift_addr(section))
@@ -746,12 +728,7 @@ async def test_zero_toggles_idle(dut):
         await tb.stream(random_samples(params, rng, 50), f"round {round_index}")
         tb.set_full_rate()
         await tb.cycles(params.latency(params.NSEC) + 10)
-        counter = ToggleCounter(signals)
-        toggles = await counter.count(dut.aclk, IDLE_CYCLES)
-        counts.append(toggles)
-        worst = sorted(counter.toggles.items(), key=lambda item: -item[1])[:10]
-        log(dut, f"round {round_index}: {toggles} toggles in {IDLE_CYCLES} idle cycles")
-        assert toggles == 0, f"{toggles} toggles in {IDLE_CYCLES} idle cycles: {worst}"
+        counts.append(await check_idle_toggles(dut, signals, IDLE_CYCLES, f"round {round_index}"))
         if round_index == 0:
             tb.set_random_flow()
             tb.send(random_samples(params, rng, 30))
@@ -842,18 +819,7 @@ async def test_float_reference(dut):
 @cocotb.test()
 async def test_cover_summary(dut):
     """Every required cover point of this parameter set was hit by the tests above."""
-    params = params_from_env()
-    cocotb.start_soon(Clock(dut.aclk, 10, unit="ns").start())
-    Watchdog(dut.aclk, 10, "test_cover_summary")
-    required = required_cover_points(params)
-    counts = {name: COVER_COUNTS.get(name, 0) for name in required}
-    for name, hits in counts.items():
-        log(dut, f"cover {name}: {hits}")
-    Path("top_results.json").write_text(json.dumps({"cover": counts, "measurements": MEASUREMENTS},
-                                                   indent=1, default=str))
-    await ClockCycles(dut.aclk, 2)
-    missed = [name for name, hits in counts.items() if hits == 0]
-    assert not missed, f"cover points not hit: {missed}"
+    await cover_summary(dut, required_cover_points(params_from_env()), MEASUREMENTS)
 
 
 # --------------------------------------------------------------------------------------------
@@ -876,23 +842,10 @@ ALL_TESTS = [
 REWRITE_FILES = "test_top.py bq_tb.py"
 
 
-@contextlib.contextmanager
-def rewrite_only_tests():
-    previous = os.environ.get("COCOTB_REWRITE_ASSERTION_FILES")
-    os.environ["COCOTB_REWRITE_ASSERTION_FILES"] = REWRITE_FILES
-    try:
-        yield
-    finally:
-        if previous is None:
-            del os.environ["COCOTB_REWRITE_ASSERTION_FILES"]
-        else:
-            os.environ["COCOTB_REWRITE_ASSERTION_FILES"] = previous
-
-
 @pytest.mark.parametrize("name", list(PARAMETER_SETS))
 def test_top_sim(name):
     sources = dspsim.rtl_sources("bq") + dspsim.checker_sources("bq")
-    with rewrite_only_tests():
+    with rewrite_assertions_only(REWRITE_FILES):
         num_tests = dspsim.run_param_set("bq", "bq_top", sources, "test_top", name,
                                          PARAMETER_SETS[name], "top", testcase=ALL_TESTS)
     assert num_tests == len(ALL_TESTS), f"{num_tests} cocotb tests ran, expected {len(ALL_TESTS)}"

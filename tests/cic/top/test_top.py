@@ -6,7 +6,6 @@ toggles and comb activity, check the response against the sinc^ORDER formula and
 reference, and count the test plan's cover points.
 """
 
-import json
 import math
 import sys
 from pathlib import Path
@@ -14,7 +13,7 @@ from pathlib import Path
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
@@ -22,13 +21,14 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import cicsim  # noqa: E402
 import sigma_delta  # noqa: E402
+from dsptb import check_idle_toggles, cover_summary  # noqa: E402
 from cic_model import (  # noqa: E402
     REG_CTRL, REG_RATE, REG_SHIFT, REG_STATUS, RESP_OKAY, RESP_SLVERR, STATUS_ENABLED,
     STATUS_FRAME_ERR, STATUS_SAT, boxcar_kernel, dc_gain,
     impulse_response_from_outputs, impulse_response_stimulus, input_range, measured_magnitude,
     merge_bytes, sinc_response)
 from cic_tb import (  # noqa: E402
-    COVER_COUNTS, CicTb, ToggleCounter, Watchdog, burst_pause, check_epoch, collect_signals,
+    COVER_COUNTS, CicTb, ToggleCounter, burst_pause, check_epoch, collect_signals,
     cover, float_reference_check, run_model, stall_pause)
 
 # Named fixed seeds, one per test.
@@ -207,12 +207,7 @@ async def test_reset_while_streaming(dut):
         old = await tb.reset()
         assert COVER_COUNTS.get("reset while streaming", 0) > before, "reset did not land mid-stream"
         check_epoch(params, old, complete=False, label=f"round {round_index} before reset")
-        for _ in range(params.latency + params.NCH + 20):
-            await RisingEdge(dut.aclk)
-            await ReadOnly()
-            assert int(dut.m_axis_tvalid.value) == 0, "m_axis_tvalid rose after reset"
-            assert int(dut.s_axis_tready.value) == 0, "s_axis_tready high after reset"
-        await RisingEdge(dut.aclk)
+        await tb.check_no_output(params.latency + params.NCH + 20)
         assert not tb.epoch.s_beats and not tb.epoch.m_beats
         await tb.check_reset_registers()
         # The enable after reset zeroes the state: a fresh model matches.
@@ -652,17 +647,7 @@ async def test_axil_channel_order(dut):
     data, resp = await bus.read(0xFFC, r_delay=3)
     assert resp == RESP_SLVERR and data == 0, f"unmapped read: resp {resp} data 0x{data:x}"
     # Reset with a B response waiting.
-    dut.s_axil_bready.value = 0
-    await RisingEdge(dut.aclk)
-    dut.s_axil_awaddr.value = REG_SHIFT
-    dut.s_axil_wdata.value = 1
-    dut.s_axil_wstrb.value = 0xF
-    await bus._handshake(["aw", "w"])
-    for _ in range(4):
-        await RisingEdge(dut.aclk)
-    await ReadOnly()
-    assert int(dut.s_axil_bvalid.value) == 1, "no B response for a write"
-    await RisingEdge(dut.aclk)
+    await bus.hold_write_response(REG_SHIFT, 1)
     await tb.reset()
     for addr, expected in ((REG_STATUS, 0), (REG_CTRL, 0), (REG_RATE, params.RMAX),
                            (REG_SHIFT, params.shift_reset)):
@@ -715,12 +700,7 @@ async def test_zero_toggles_idle(dut):
             await tb.disable()
         tb.set_full_rate()
         await tb.cycles(params.drain_cycles + 10)
-        counter = ToggleCounter(signals)
-        toggles = await counter.count(dut.aclk, IDLE_CYCLES)
-        counts[state] = toggles
-        worst = sorted(counter.toggles.items(), key=lambda item: -item[1])[:10]
-        log(dut, f"{state}: {toggles} toggles in {IDLE_CYCLES} idle cycles")
-        assert toggles == 0, f"{state}: {toggles} toggles in {IDLE_CYCLES} idle cycles: {worst}"
+        counts[state] = await check_idle_toggles(dut, signals, IDLE_CYCLES, state)
     record("idle_toggles", counts)
 
     # Combs quiet between decimated frames: watch comb_* and rnd_* every cycle.
@@ -888,24 +868,13 @@ async def test_sine_stream(dut):
 @cocotb.test()
 async def test_cover_summary(dut):
     """Every required cover point was hit by the tests above."""
-    from dspbench import start_clock
-
-    start_clock(dut.aclk)
-    Watchdog(dut.aclk, 10, "test_cover_summary")
     params = cicsim.env_params()
     required = [name for name in REQUIRED_COVER if not (name == "early tlast" and params.NCH == 1)]
     if params.NCH > 2:
         required.append("hold-off")
     if first_wraps(params, input_range(params)[0])[0] * params.NCH <= DC_CYCLE_CAP:
         required.append("every integrator wrapped")
-    counts = {name: COVER_COUNTS.get(name, 0) for name in required}
-    for name, hits in counts.items():
-        log(dut, f"cover {name}: {hits}")
-    Path("top_results.json").write_text(json.dumps({"cover": counts, "measurements": MEASUREMENTS},
-                                                   indent=1, default=str))
-    await ClockCycles(dut.aclk, 2)
-    missed = [name for name, hits in counts.items() if hits == 0]
-    assert not missed, f"cover points not hit: {missed}"
+    await cover_summary(dut, required, MEASUREMENTS)
 
 
 # --------------------------------------------------------------------------------------------

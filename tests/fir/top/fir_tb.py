@@ -103,10 +103,11 @@ class Epoch(StreamEpoch):
 class PortMonitor(dsptb.PortMonitor):
     """The shared port monitor, with the engine's advance and issued pass and the swap strobe."""
 
+    TRACK_COMMIT_STALL = True
+
     def __init__(self, tb):
         super().__init__(tb)
         self.stall_cycles = [0] * self.params.P
-        self.commit_pending_stalled = None   # None: no commit open; else: a stall seen meanwhile
         self.advance_low_cycles = 0
         self.swap_count = 0
         self.stream_ctl = self.dut.u_stream_ctl
@@ -115,19 +116,11 @@ class PortMonitor(dsptb.PortMonitor):
     def make_epoch(self, start_edge):
         return Epoch(start_edge)
 
-    def epoch_started(self):
-        self.commit_pending_stalled = None
-
     def sample_points(self, sample):
         sample["advance"] = int(self.stream_ctl.ctl_advance.value)
         sample["valid_s1"] = int(self.stream_ctl.ctl_valid_s1.value)
         sample["pass_s1"] = int(self.stream_ctl.ctl_pass_idx_s1.value)
         sample["swap"] = int(self.swap_strobe.value)
-
-    def on_write_done(self, write):
-        super().on_write_done(write)
-        if self.epoch.is_commit_write(write):
-            self.commit_pending_stalled = False
 
     def apply_points(self, sample, edge):
         params = self.params
@@ -140,14 +133,11 @@ class PortMonitor(dsptb.PortMonitor):
                 cover(f"stall at pass {pass_index}")
                 if pass_index == params.P - 1 and params.R < params.L:
                     cover("ragged pass stalled")
-            if sample["m_stalled"] and self.commit_pending_stalled is not None:
-                self.commit_pending_stalled = True
+            self.track_commit_stall(sample)
         if sample["swap"]:
             self.epoch.swap_edges.append(edge)
             self.swap_count += 1
-            if self.commit_pending_stalled:
-                cover("swap while m_axis stalled")
-            self.commit_pending_stalled = None
+            self.track_commit_swap()
 
 
 def decode_output(params, word, index):
@@ -202,10 +192,6 @@ class FirTb(DspTb):
 
     def advance_handle(self):
         return self.dut.u_stream_ctl.ctl_advance
-
-    async def wait_engine_frozen(self, limit_cycles):
-        """Wait until s_axis_tready is low and ctl_advance has been low for a few cycles."""
-        await self.wait_frozen(limit_cycles)
 
     async def program(self, taps, qout):
         """Write the shadow bank: every tap, then QOUT."""

@@ -11,8 +11,7 @@ from pathlib import Path
 import cocotb
 import numpy as np
 import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import RisingEdge
 from scipy import signal
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
@@ -20,10 +19,11 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import firsim  # noqa: E402
+from dsptb import check_idle_toggles, cover_summary  # noqa: E402
 from fir_model import tap_abs_sum, to_signed, to_unsigned  # noqa: E402
 from fir_tb import (  # noqa: E402
-    CLOCK_PERIOD_NS, COVER_COUNTS, REG_COEFF_BASE, REG_COMMIT, REG_QOUT, REG_STATUS, RESP_OKAY,
-    RESP_SLVERR, STATUS_BUSY, STATUS_REJECTED, FirTb, ToggleCounter, Watchdog, bound_reachable,
+    COVER_COUNTS, REG_COEFF_BASE, REG_COMMIT, REG_QOUT, REG_STATUS, RESP_OKAY,
+    RESP_SLVERR, STATUS_BUSY, STATUS_REJECTED, FirTb, ToggleCounter, bound_reachable,
     burst_pause, check_outputs, check_switch, collect_signals, cover, params_from_env, random_samples,
     random_taps, required_cover_points, spaced_pause, stall_pause, stall_reachable_passes,
     taps_with_abs_sum)
@@ -223,11 +223,7 @@ async def test_reset_while_streaming(dut):
         assert COVER_COUNTS.get("reset while streaming", 0) > before_hits, "reset did not land mid-stream"
         check_outputs(params, old, taps, qout, complete=False, label=f"round {round_index} before reset")
         # Nothing that was in flight may come out after the reset.
-        for _ in range(params.latency + 20):
-            await RisingEdge(dut.aclk)
-            await ReadOnly()
-            assert int(dut.m_axis_tvalid.value) == 0, "m_axis_tvalid rose after reset with no input"
-        await RisingEdge(dut.aclk)
+        await tb.check_no_output(params.latency + 20)
         assert not tb.monitor.epoch.samples and not tb.monitor.epoch.words
         await tb.check_reset_registers()
         # History is zero: a fresh model matches the next stream exactly.
@@ -291,7 +287,7 @@ async def test_commit_while_m_axis_stalled(dut):
     tb.set_full_rate()
     tb.hold_m_axis(True)
     tb.send(random_samples(params, rng, 60))
-    await tb.wait_engine_frozen(2000)
+    await tb.wait_frozen(2000)
     await tb.program(*bank_b)
     swaps_before = tb.monitor.swap_count
     await tb.commit()
@@ -314,7 +310,7 @@ async def test_commit_while_m_axis_stalled(dut):
     # Reset while frozen with a full pipeline, then recover.
     tb.hold_m_axis(True)
     tb.send(random_samples(params, rng, 30))
-    await tb.wait_engine_frozen(2000)
+    await tb.wait_frozen(2000)
     await tb.reset()
     await tb.check_reset_registers()
     tb.set_random_flow()
@@ -499,7 +495,7 @@ async def test_error_responses(dut):
     tb.set_full_rate()
     tb.hold_m_axis(True)
     tb.send(random_samples(params, rng, 40))
-    await tb.wait_engine_frozen(2000)
+    await tb.wait_frozen(2000)
     locked_shadow = await tb.read_registers()
     # The COEFF write is queued behind the COMMIT, so it reaches the core right after its B.
     commit_task = cocotb.start_soon(tb.write(REG_COMMIT, 1))
@@ -527,92 +523,11 @@ async def test_error_responses(dut):
     # Reset while BUSY: STATUS and the banks return to their reset values.
     tb.hold_m_axis(True)
     tb.send(random_samples(params, rng, 40))
-    await tb.wait_engine_frozen(2000)
+    await tb.wait_frozen(2000)
     await tb.commit()
     assert (await tb.read_ok(REG_STATUS)) & STATUS_BUSY, "BUSY not set by the commit"
     await tb.reset()
     await tb.check_reset_registers()
-
-
-# --------------------------------------------------------------------------------------------
-class RawAxiLite:
-    """AXI4-Lite driven by hand, for channel orders a bus model does not produce."""
-
-    def __init__(self, dut, rng):
-        self.dut = dut
-        self.rng = rng
-
-    async def _handshake(self, channels):
-        """Raise VALID on the named channels; each drops after its handshake edge."""
-        dut = self.dut
-        open_channels = list(channels)
-        for name in open_channels:
-            getattr(dut, f"s_axil_{name}valid").value = 1
-        while open_channels:
-            await ReadOnly()
-            done = [name for name in open_channels if int(getattr(dut, f"s_axil_{name}ready").value)]
-            await RisingEdge(dut.aclk)
-            for name in done:
-                getattr(dut, f"s_axil_{name}valid").value = 0
-                open_channels.remove(name)
-
-    async def _response(self, channel, delay, limit=200):
-        """Wait for VALID, hold READY low `delay` cycles (VALID and payload must hold), take it."""
-        dut = self.dut
-        valid = getattr(dut, f"s_axil_{channel}valid")
-        ready = getattr(dut, f"s_axil_{channel}ready")
-        payload = [getattr(dut, f"s_axil_{channel}resp")]
-        if channel == "r":
-            payload.append(dut.s_axil_rdata)
-        ready.value = 0
-        held = None
-        for _ in range(limit):
-            await ReadOnly()
-            if int(valid.value):
-                values = [int(handle.value) for handle in payload]
-                if held is None:
-                    held = [values, 0]
-                assert values == held[0], f"{channel.upper()} payload changed while held: {held[0]} -> {values}"
-                if held[1] >= delay:
-                    await RisingEdge(dut.aclk)
-                    ready.value = 1
-                    await ReadOnly()
-                    assert int(valid.value), f"{channel.upper()}VALID dropped before {channel.upper()}READY"
-                    await RisingEdge(dut.aclk)
-                    ready.value = 0
-                    return values
-                held[1] += 1
-            elif held is not None:
-                raise AssertionError(f"{channel.upper()}VALID dropped before {channel.upper()}READY")
-            await RisingEdge(dut.aclk)
-        raise AssertionError(f"no {channel.upper()}VALID within {limit} cycles")
-
-    async def write(self, addr, data, strb=0xF, order="together", gap=0, b_delay=0):
-        dut = self.dut
-        await RisingEdge(dut.aclk)
-        dut.s_axil_awaddr.value = addr
-        dut.s_axil_awprot.value = self.rng.getrandbits(3)
-        dut.s_axil_wdata.value = to_unsigned(data, 32)
-        dut.s_axil_wstrb.value = strb
-        if order == "together":
-            await self._handshake(["aw", "w"])
-        else:
-            first, second = ("aw", "w") if order == "aw_first" else ("w", "aw")
-            await self._handshake([first])
-            for _ in range(gap):
-                await RisingEdge(dut.aclk)
-            await self._handshake([second])
-        resp, = await self._response("b", b_delay)
-        return resp
-
-    async def read(self, addr, r_delay=0):
-        dut = self.dut
-        await RisingEdge(dut.aclk)
-        dut.s_axil_araddr.value = addr
-        dut.s_axil_arprot.value = self.rng.getrandbits(3)
-        await self._handshake(["ar"])
-        resp, data = await self._response("r", r_delay)
-        return data, resp
 
 
 @cocotb.test()
@@ -620,7 +535,7 @@ async def test_axil_channel_order(dut):
     """AW before W, W before AW, both together; B and R held until READY; WSTRB 0; addr bits 1:0."""
     tb = FirTb(dut, SEED_CHANNEL_ORDER, 60000, "test_axil_channel_order", axil_master=False)
     params, rng = tb.params, tb.rng
-    bus = RawAxiLite(dut, rng)
+    bus = tb.raw
     await tb.reset()
     orders = ["aw_first", "w_first", "together"]
     expected = {}
@@ -652,17 +567,7 @@ async def test_axil_channel_order(dut):
     data, resp = await bus.read(0xFFC, r_delay=3)
     assert resp == RESP_SLVERR and data == 0, f"unmapped read: resp {resp} data 0x{data:x}"
     # Reset with a B response waiting: BVALID drops, the registers return to reset.
-    dut.s_axil_bready.value = 0
-    await RisingEdge(dut.aclk)
-    dut.s_axil_awaddr.value = REG_COEFF_BASE
-    dut.s_axil_wdata.value = 7
-    dut.s_axil_wstrb.value = 0xF
-    await bus._handshake(["aw", "w"])
-    for _ in range(4):
-        await RisingEdge(dut.aclk)
-    await ReadOnly()
-    assert int(dut.s_axil_bvalid.value) == 1, "no B response for a write"
-    await RisingEdge(dut.aclk)
+    await bus.hold_write_response(REG_COEFF_BASE, 7)
     await tb.reset()
     for index in range(params.N):
         data, resp = await bus.read(REG_COEFF_BASE + 4 * index)
@@ -706,12 +611,7 @@ async def test_zero_toggles_idle(dut):
         await stream_and_check(tb, taps, params.qout_reset, 60, f"round {round_index}")
         tb.set_full_rate()
         await tb.cycles(params.latency + 10)
-        counter = ToggleCounter(signals)
-        toggles = await counter.count(dut.aclk, IDLE_CYCLES)
-        counts.append(toggles)
-        worst = sorted(counter.toggles.items(), key=lambda item: -item[1])[:10]
-        log(dut, f"round {round_index}: {toggles} toggles in {IDLE_CYCLES} idle cycles")
-        assert toggles == 0, f"{toggles} toggles in {IDLE_CYCLES} idle cycles: {worst}"
+        counts.append(await check_idle_toggles(dut, signals, IDLE_CYCLES, f"round {round_index}"))
         await RisingEdge(dut.aclk)
         if round_index == 0:
             tb.set_random_flow()
@@ -758,17 +658,7 @@ async def test_sqnr_design_sets(dut):
 @cocotb.test()
 async def test_cover_summary(dut):
     """Every required cover point of this parameter set was hit by the tests above."""
-    params = params_from_env()
-    cocotb.start_soon(Clock(dut.aclk, CLOCK_PERIOD_NS, unit="ns").start())
-    Watchdog(dut.aclk, 10, "test_cover_summary")
-    required = required_cover_points(params)
-    counts = {name: COVER_COUNTS.get(name, 0) for name in required}
-    for name, hits in counts.items():
-        log(dut, f"cover {name}: {hits}")
-    Path("top_results.json").write_text(json.dumps({"cover": counts, "measurements": MEASUREMENTS}, indent=1))
-    await ClockCycles(dut.aclk, 2)
-    missed = [name for name, hits in counts.items() if hits == 0]
-    assert not missed, f"cover points not hit: {missed}"
+    await cover_summary(dut, required_cover_points(params_from_env()), MEASUREMENTS)
 
 
 # --------------------------------------------------------------------------------------------

@@ -21,7 +21,6 @@ from hbd_model import (COMMIT_START, REG_COEFF_BASE, REG_COMMIT, REG_QOUT, REG_S
                        HbdRegisters, commit_check, to_unsigned)
 
 STATUS_POLL_LIMIT = 2000     # STATUS reads before a commit that never finishes fails the test
-FROZEN_CYCLES = 4            # cycles of advance low that count as a frozen engine
 
 
 def params_from_env():
@@ -246,11 +245,12 @@ class HbdMonitor(dsptb.PortMonitor):
     """The shared port monitor with the specification's observation points: advance, phase,
     issued pass, admissions and the swap strobe."""
 
+    TRACK_COMMIT_STALL = True
+
     def __init__(self, tb):
         super().__init__(tb)
         params = self.params
         self.stall_cycles = [0] * params.P
-        self.commit_pending_stalled = None   # None: no commit open; else: a stall seen meanwhile
         self.swap_count = 0
         self.admitted = 0
         self.stream_ctl = self.dut.u_stream_ctl
@@ -260,7 +260,6 @@ class HbdMonitor(dsptb.PortMonitor):
         return Epoch(self.params, start_edge)
 
     def epoch_started(self):
-        self.commit_pending_stalled = None
         self.admitted = 0
 
     def in_flight(self):
@@ -275,12 +274,6 @@ class HbdMonitor(dsptb.PortMonitor):
         sample["even_wr"] = int(ctl.ctl_even_wr_en.value)
         sample["odd_wr"] = int(ctl.ctl_odd_wr_en.value)
         sample["swap"] = int(self.swap_handle.value)
-
-    def on_write_done(self, write):
-        super().on_write_done(write)
-        if write["addr"] == REG_COMMIT and write["resp"] == RESP_OKAY and write["strb"] & 0x1 and \
-                write["data"] & COMMIT_START:
-            self.commit_pending_stalled = False
 
     def apply_points(self, sample, edge):
         """The sample was taken in the cycle before `edge`; its events happen on `edge`."""
@@ -312,9 +305,7 @@ class HbdMonitor(dsptb.PortMonitor):
                 cover("swap with no sample waiting")
             if waiting > 0 or self.in_flight() > 0:
                 cover("swap while streaming")
-            if self.commit_pending_stalled:
-                cover("swap while m_axis stalled")
-            self.commit_pending_stalled = None
+            self.track_commit_swap()
         if not sample["advance"]:
             if sample["valid_s1"]:
                 pass_index = sample["pass_s1"]
@@ -324,8 +315,7 @@ class HbdMonitor(dsptb.PortMonitor):
                 if pass_index == params.P - 1 and params.R < params.L:
                     cover("ragged pass stalled")
             cover("stall with an odd sample due" if sample["phase"] else "stall with an even sample due")
-            if sample["m_stalled"] and self.commit_pending_stalled is not None:
-                self.commit_pending_stalled = True
+            self.track_commit_stall(sample)
         elif sample["phase"] and waiting == 0 and not admitting:
             cover("gap with an odd sample due")
         self.admitted += admitting
@@ -425,11 +415,6 @@ class HbdTb(DspTb):
         self.active = ([0] * self.params.K, self.params.qout_reset)
 
     # -------------------------------------------------------------- streams
-    def stream_idle(self):
-        epoch = self.epoch
-        return self.source.empty() and self.source.idle() and \
-            len(epoch.words) == outputs_for(len(epoch.samples))
-
     def drain_limit(self):
         waiting = self.source.count() + 2 * self.monitor.in_flight() + 4
         return 2000 + 3 * self.params.cycles_per_output * waiting + 20 * self.params.latency
@@ -439,19 +424,6 @@ class HbdTb(DspTb):
         self.send(samples)
         await self.drain()
         return check_epoch(self.epoch, label=label)
-
-    async def wait_advance_low(self, limit_cycles, cycles=FROZEN_CYCLES):
-        """Wait until ctl_advance has been low for `cycles` cycles in a row."""
-        advance = self.advance_handle()
-        low = 0
-        for _ in range(limit_cycles):
-            await RisingEdge(self.dut.aclk)
-            await ReadOnly()
-            low = low + 1 if not int(advance.value) else 0
-            if low >= cycles:
-                await RisingEdge(self.dut.aclk)
-                return
-        raise AssertionError(f"advance did not stay low within {limit_cycles} cycles")
 
     async def wait_admitted(self, count, limit_cycles):
         """Wait until `count` samples of this epoch have been admitted."""
@@ -463,16 +435,10 @@ class HbdTb(DspTb):
 
     # -------------------------------------------------------------- registers
     async def reg_write(self, addr, value, strb=0xF, busy=False):
-        """A write whose response must match the register model (updated); the raw bus takes
-        strobes with holes. Returns (resp, commit_started)."""
+        """A write whose response must match the register model (updated); strobes with holes
+        need the raw bus. Returns (resp, commit_started)."""
         data = to_unsigned(value, 32)
-        lanes = [lane for lane in range(4) if strb >> lane & 1]
-        contiguous = bool(lanes) and lanes == list(range(lanes[0], lanes[-1] + 1))
-        if self.master is None or not contiguous:
-            assert self.raw is not None, f"strobes 0x{strb:x} need the raw bus"
-            resp = await self.raw.write(addr, data, strb=strb)
-        else:
-            resp = await DspTb.write(self, addr, data, strb)
+        resp = await DspTb.write(self, addr, data, strb)
         expected, started = self.regs.write(addr, data, strb, busy)
         assert resp == expected, (
             f"write 0x{addr:03x} = 0x{data:08x} strb 0x{strb:x} (BUSY {int(busy)}): resp {resp}, "

@@ -6,17 +6,14 @@ watch the lanes of the ragged pass, measure the SQNR against scipy's lfilter fol
 decimation, and count the test plan's cover points.
 """
 
-import contextlib
-import json
 import math
-import os
 import sys
 from pathlib import Path
 
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import RisingEdge
 from scipy import signal
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
@@ -24,12 +21,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import dspsim  # noqa: E402
-from dspbench import start_clock  # noqa: E402
+from dsptb import check_idle_toggles, cover_summary, rewrite_assertions_only  # noqa: E402
 from hbd_model import (  # noqa: E402
     COMMIT_START, REG_COMMIT, REG_QOUT, REG_STATUS, STATUS_BUSY, STATUS_REJECTED, STATUS_SAT, commit_check,
     design_halfband_remez, expand_taps_int, quantize_halfband)
 from hbd_tb import (  # noqa: E402
-    COVER_COUNTS, RESP_OKAY, RESP_SLVERR, HbdTb, LaneHoldWatch, ToggleCounter, Watchdog,
+    COVER_COUNTS, RESP_OKAY, RESP_SLVERR, HbdTb, LaneHoldWatch, ToggleCounter,
     bound_reachable, burst_pause, check_epoch, coeff_addr, collect_signals, cover,
     largest_accepted_sum, loud_taps, outputs_for, params_from_env, positive_taps_with_sum,
     random_qout, random_samples, random_taps, required_cover_points, spaced_pause, stall_pause,
@@ -296,11 +293,7 @@ async def test_reset_while_streaming(dut):
         assert COVER_COUNTS.get("reset while streaming", 0) > before_hits, "reset did not land mid-stream"
         check_epoch(old, complete=False, label=f"round {round_index} before the reset")
         # Nothing that was in flight may come out after the reset.
-        for _ in range(params.latency + 20):
-            await RisingEdge(dut.aclk)
-            await ReadOnly()
-            assert int(dut.m_axis_tvalid.value) == 0, "m_axis_tvalid rose after reset with no input"
-        await RisingEdge(dut.aclk)
+        await tb.check_no_output(params.latency + 20)
         assert not tb.epoch.samples and not tb.epoch.words
         await tb.check_reset_registers()
         # History and phase are zero: a fresh model matches the next stream exactly.
@@ -685,17 +678,7 @@ async def test_axil_channel_order(dut):
     data, resp = await bus.read(0xFFC, r_delay=3)
     assert resp == RESP_SLVERR and data == 0, f"unmapped read: resp {resp} data 0x{data:x}"
     # Reset with a B response waiting: BVALID drops, the registers return to reset.
-    dut.s_axil_bready.value = 0
-    await RisingEdge(dut.aclk)
-    dut.s_axil_awaddr.value = coeff_addr(0)
-    dut.s_axil_wdata.value = 7
-    dut.s_axil_wstrb.value = 0xF
-    await bus._handshake(["aw", "w"])
-    for _ in range(4):
-        await RisingEdge(dut.aclk)
-    await ReadOnly()
-    assert int(dut.s_axil_bvalid.value) == 1, "no B response for a write"
-    await RisingEdge(dut.aclk)
+    await bus.hold_write_response(coeff_addr(0), 7)
     await tb.reset()
     for addr, value in sorted(tb.regs.reset_values().items()):
         data, resp = await bus.read(addr)
@@ -767,12 +750,7 @@ async def test_zero_toggles_idle(dut):
         await tb.stream(random_samples(params, rng, 61), f"round {round_index}")
         tb.set_full_rate()
         await tb.cycles(params.latency + 10)
-        counter = ToggleCounter(signals)
-        toggles = await counter.count(dut.aclk, IDLE_CYCLES)
-        counts.append(toggles)
-        worst = sorted(counter.toggles.items(), key=lambda item: -item[1])[:10]
-        log(dut, f"round {round_index}: {toggles} toggles in {IDLE_CYCLES} idle cycles")
-        assert toggles == 0, f"{toggles} toggles in {IDLE_CYCLES} idle cycles: {worst}"
+        counts.append(await check_idle_toggles(dut, signals, IDLE_CYCLES, f"round {round_index}"))
         await RisingEdge(dut.aclk)
         if round_index == 0:
             tb.set_random_flow()
@@ -826,19 +804,7 @@ async def test_sqnr_remez(dut):
 @cocotb.test()
 async def test_cover_summary(dut):
     """Every required cover point of this parameter set was hit by the tests above."""
-    params = params_from_env()
-    start_clock(dut.aclk)
-    Watchdog(dut.aclk, 10, "test_cover_summary")
-    required = required_cover_points(params)
-    counts = {name: COVER_COUNTS.get(name, 0) for name in required}
-    for name, hits in counts.items():
-        log(dut, f"cover {name}: {hits}")
-    extra = {name: hits for name, hits in COVER_COUNTS.items() if name not in counts}
-    Path("top_results.json").write_text(json.dumps({"cover": counts, "other_cover": extra,
-                                                    "measurements": MEASUREMENTS}, indent=1, default=str))
-    await ClockCycles(dut.aclk, 2)
-    missed = [name for name, hits in counts.items() if hits == 0]
-    assert not missed, f"cover points not hit: {missed}"
+    await cover_summary(dut, required_cover_points(params_from_env()), MEASUREMENTS, other_cover=True)
 
 
 # --------------------------------------------------------------------------------------------
@@ -865,23 +831,10 @@ ALL_TESTS = [
 REWRITE_FILES = "test_top.py hbd_tb.py"
 
 
-@contextlib.contextmanager
-def rewrite_only_tests():
-    previous = os.environ.get("COCOTB_REWRITE_ASSERTION_FILES")
-    os.environ["COCOTB_REWRITE_ASSERTION_FILES"] = REWRITE_FILES
-    try:
-        yield
-    finally:
-        if previous is None:
-            del os.environ["COCOTB_REWRITE_ASSERTION_FILES"]
-        else:
-            os.environ["COCOTB_REWRITE_ASSERTION_FILES"] = previous
-
-
 @pytest.mark.parametrize("name", list(PARAMETER_SETS))
 def test_top_sim(name):
     sources = dspsim.rtl_sources("hbd") + dspsim.checker_sources("hbd")
-    with rewrite_only_tests():
+    with rewrite_assertions_only(REWRITE_FILES):
         num_tests = dspsim.run_param_set("hbd", "hbd_top", sources, "test_top", name,
                                          PARAMETER_SETS[name], "top", testcase=ALL_TESTS)
     assert num_tests == len(ALL_TESTS), f"{num_tests} cocotb tests ran, expected {len(ALL_TESTS)}"

@@ -5,26 +5,25 @@ output, the latency, idle toggles and the error power against the float referenc
 the test plan's cover points.
 """
 
-import json
 import sys
 from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "common"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import latsim  # noqa: E402
+from dsptb import check_idle_toggles, cover_summary  # noqa: E402
 from lat_model import (REG_COMMIT, REG_K_BASE, REG_STATUS, RESP_OKAY, RESP_SLVERR, STATUS_BUSY,  # noqa: E402
                        LatFilter, k_after_write, k_image, output_value, step_up,
                        k_to_float, to_signed)
 from lat_reference import TOLERANCE_DB, error_ratio_db, make_input, minimum_phase_lowpass_k  # noqa: E402
 from lat_sched import all_phases, idle_latency, stall_phase_name  # noqa: E402
-from lat_tb import (COVER_COUNTS, LatTb, RawAxiLite, ToggleCounter, Watchdog, burst_pause,  # noqa: E402
+from lat_tb import (COVER_COUNTS, LatTb, ToggleCounter, burst_pause,  # noqa: E402
                     check_switch, check_wave, collect_signals, cover, decode_output, random_k,
                     random_samples, required_cover_points, spaced_pause, stall_pause)
 
@@ -322,11 +321,7 @@ async def test_reset_while_streaming(dut):
         board.check(complete=False, label=f"round {round_index} before reset")
         await reset_and_restart(tb, board)
         assert COVER_COUNTS.get("reset while streaming", 0) > before, "reset did not land mid-stream"
-        for _ in range(idle_latency(params) + 20):
-            await RisingEdge(dut.aclk)
-            await ReadOnly()
-            assert int(dut.m_axis_tvalid.value) == 0, "m_axis_tvalid rose after reset with no input"
-        await RisingEdge(dut.aclk)
+        await tb.check_no_output(idle_latency(params) + 20)
         assert not tb.monitor.epoch.samples and not tb.monitor.epoch.words
         await tb.check_reset_registers()
         # The state is zero: a fresh model matches the next stream exactly.
@@ -651,7 +646,7 @@ async def test_axil_channel_order(dut):
     a reset with a B response waiting."""
     tb = LatTb(dut, SEED_CHANNEL_ORDER, 100000, "test_axil_channel_order", axil_master=False)
     params, rng = tb.params, tb.rng
-    bus = RawAxiLite(dut, rng)
+    bus = tb.raw
     await tb.reset()
     orders = ["aw_first", "w_first", "together"]
     expected = {}
@@ -696,17 +691,7 @@ async def test_axil_channel_order(dut):
     for _ in range(2 * params.M + 4):
         await RisingEdge(dut.aclk)
     # Reset with a B response waiting: BVALID drops, the registers return to reset.
-    dut.s_axil_bready.value = 0
-    await RisingEdge(dut.aclk)
-    dut.s_axil_awaddr.value = REG_K_BASE
-    dut.s_axil_wdata.value = 7
-    dut.s_axil_wstrb.value = 0xF
-    await bus._handshake(["aw", "w"])
-    for _ in range(4):
-        await RisingEdge(dut.aclk)
-    await ReadOnly()
-    assert int(dut.s_axil_bvalid.value) == 1, "no B response for a write"
-    await RisingEdge(dut.aclk)
+    await bus.hold_write_response(REG_K_BASE, 7)
     await tb.reset()
     for index in range(params.M):
         data, resp = await bus.read(REG_K_BASE + 4 * index)
@@ -746,12 +731,7 @@ async def test_zero_toggles_idle(dut):
         await stream_and_check(tb, board, 60, f"round {round_index}")
         tb.set_full_rate()
         await tb.cycles(idle_latency(params) + 10)
-        counter = ToggleCounter(signals)
-        toggles = await counter.count(dut.aclk, IDLE_CYCLES)
-        counts.append(toggles)
-        worst = sorted(counter.toggles.items(), key=lambda item: -item[1])[:10]
-        log(dut, f"round {round_index}: {toggles} toggles in {IDLE_CYCLES} idle cycles")
-        assert toggles == 0, f"{toggles} toggles in {IDLE_CYCLES} idle cycles: {worst}"
+        counts.append(await check_idle_toggles(dut, signals, IDLE_CYCLES, f"round {round_index}"))
         await RisingEdge(dut.aclk)
         if round_index == 0:
             await reset_mid_stream(tb, board, "idle round 0", count=40, accepted=15)
@@ -796,18 +776,7 @@ async def test_float_reference(dut):
 @cocotb.test()
 async def test_cover_summary(dut):
     """Every required cover point of this parameter set was hit by the tests above."""
-    params = latsim.sim_params()
-    cocotb.start_soon(Clock(dut.aclk, 10, unit="ns").start())
-    Watchdog(dut.aclk, 10, "test_cover_summary")
-    required = required_cover_points(params)
-    counts = {name: COVER_COUNTS.get(name, 0) for name in required}
-    for name, hits in counts.items():
-        log(dut, f"cover {name}: {hits}")
-    Path("top_results.json").write_text(json.dumps({"cover": counts, "measurements": MEASUREMENTS},
-                                                   indent=1, default=str))
-    await ClockCycles(dut.aclk, 2)
-    missed = [name for name, hits in counts.items() if hits == 0]
-    assert not missed, f"cover points not hit: {missed}"
+    await cover_summary(dut, required_cover_points(latsim.sim_params()), MEASUREMENTS)
 
 
 # --------------------------------------------------------------------------------------------

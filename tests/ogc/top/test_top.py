@@ -5,26 +5,25 @@ latency, check the error against a double-precision reference, count idle toggle
 test plan's cover points.
 """
 
-import json
 import sys
 from pathlib import Path
 
 import cocotb
 import numpy as np
 import pytest
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "lib"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import dspsim  # noqa: E402
+from dsptb import check_idle_toggles, cover_summary  # noqa: E402
 from ogc_tb import (  # noqa: E402
-    CLOCK_PERIOD_NS, COVER_COUNTS, CTRL_BYPASS, CTRL_CAL_LOG2_LSB, CTRL_CAL_START, MAX_IN_FLIGHT,
+    COVER_COUNTS, CTRL_BYPASS, CTRL_CAL_LOG2_LSB, CTRL_CAL_START, MAX_IN_FLIGHT,
     OKAY, REG_CAL_RESULT_BASE, REG_COMMIT, REG_CTRL, REG_GAIN_BASE, REG_OFFSET_BASE, REG_STATUS,
     SLVERR, STATUS_BUSY, STATUS_CAL_DONE, STATUS_FRAME_ERR, STATUS_SAT_LSB, Config, OgcTb,
-    RegModel, ToggleCounter, Watchdog, cal_results, check_outputs, check_switch, collect_signals,
+    RegModel, ToggleCounter, cal_results, check_outputs, check_switch, collect_signals,
     cover, frame_channels, framed_tlasts, params_from_env, random_config, random_samples,
     reset_config, to_signed, to_unsigned)
 
@@ -200,11 +199,7 @@ async def test_reset_while_streaming(dut):
         old = await tb.reset()
         assert COVER_COUNTS.get("reset while streaming", 0) > before, "reset did not land mid-stream"
         check_outputs(params, old, complete=False, label=f"round {round_index} before the reset")
-        for _ in range(params.latency + 20):
-            await RisingEdge(dut.aclk)
-            await ReadOnly()
-            assert int(dut.m_axis_tvalid.value) == 0, "m_axis_tvalid rose after reset with no input"
-        await RisingEdge(dut.aclk)
+        await tb.check_no_output(params.latency + 20)
         assert not tb.monitor.epoch.samples and not tb.monitor.epoch.words
         await check_reset_registers(tb)
         # The active set is back at reset too: unity gain, no offset, no bypass.
@@ -664,84 +659,6 @@ async def test_calibration_long(dut):
     assert gaps == [1], f"the long calibration disturbed the flow: input gaps {gaps}"
 
 
-# --------------------------------------------------------------------------------------------
-class RawAxiLite:
-    """AXI4-Lite driven by hand, for channel orders and WSTRB = 0 that the bus model does not
-    produce."""
-
-    def __init__(self, dut, rng):
-        self.dut = dut
-        self.rng = rng
-
-    async def _handshake(self, channels):
-        dut = self.dut
-        open_channels = list(channels)
-        for name in open_channels:
-            getattr(dut, f"s_axil_{name}valid").value = 1
-        while open_channels:
-            await ReadOnly()
-            done = [name for name in open_channels if int(getattr(dut, f"s_axil_{name}ready").value)]
-            await RisingEdge(dut.aclk)
-            for name in done:
-                getattr(dut, f"s_axil_{name}valid").value = 0
-                open_channels.remove(name)
-
-    async def _response(self, channel, delay, limit=200):
-        dut = self.dut
-        valid = getattr(dut, f"s_axil_{channel}valid")
-        ready = getattr(dut, f"s_axil_{channel}ready")
-        payload = [getattr(dut, f"s_axil_{channel}resp")] + ([dut.s_axil_rdata] if channel == "r" else [])
-        ready.value = 0
-        held = None
-        for _ in range(limit):
-            await ReadOnly()
-            if int(valid.value):
-                values = [int(handle.value) for handle in payload]
-                if held is None:
-                    held = [values, 0]
-                assert values == held[0], f"{channel.upper()} payload changed while held"
-                if held[1] >= delay:
-                    await RisingEdge(dut.aclk)
-                    ready.value = 1
-                    await ReadOnly()
-                    assert int(valid.value), f"{channel.upper()}VALID dropped before READY"
-                    await RisingEdge(dut.aclk)
-                    ready.value = 0
-                    return values
-                held[1] += 1
-            elif held is not None:
-                raise AssertionError(f"{channel.upper()}VALID dropped before READY")
-            await RisingEdge(dut.aclk)
-        raise AssertionError(f"no {channel.upper()}VALID within {limit} cycles")
-
-    async def write(self, addr, data, strb=0xF, order="together", gap=0, b_delay=0):
-        dut = self.dut
-        await RisingEdge(dut.aclk)
-        dut.s_axil_awaddr.value = addr
-        dut.s_axil_awprot.value = self.rng.getrandbits(3)
-        dut.s_axil_wdata.value = to_unsigned(data, 32)
-        dut.s_axil_wstrb.value = strb
-        if order == "together":
-            await self._handshake(["aw", "w"])
-        else:
-            first, second = ("aw", "w") if order == "aw_first" else ("w", "aw")
-            await self._handshake([first])
-            for _ in range(gap):
-                await RisingEdge(dut.aclk)
-            await self._handshake([second])
-        resp, = await self._response("b", b_delay)
-        return resp
-
-    async def read(self, addr, r_delay=0):
-        dut = self.dut
-        await RisingEdge(dut.aclk)
-        dut.s_axil_araddr.value = addr
-        dut.s_axil_arprot.value = self.rng.getrandbits(3)
-        await self._handshake(["ar"])
-        resp, data = await self._response("r", r_delay)
-        return data, resp
-
-
 @cocotb.test()
 async def test_error_responses(dut):
     """SLVERR on unmapped offsets, CAL_RESULT writes, locked shadow, CAL_LOG2 range; partial
@@ -833,7 +750,7 @@ async def test_axil_channel_order(dut):
     tb = OgcTb(dut, SEED_ERRORS ^ 0x55, 80000, "test_axil_channel_order", axil_master=False)
     params, rng = tb.params, tb.rng
     p = params
-    bus = RawAxiLite(dut, rng)
+    bus = tb.raw
     await tb.reset()
     orders = ["aw_first", "w_first", "together"]
     regs = RegModel(p)
@@ -861,17 +778,7 @@ async def test_axil_channel_order(dut):
         assert await bus.write(0x00C, 0x1234, order=order, gap=1, b_delay=2) == SLVERR
     assert await bus.read(0xFFC, r_delay=3) == (0, SLVERR)
     # Reset with a B response waiting.
-    dut.s_axil_bready.value = 0
-    await RisingEdge(dut.aclk)
-    dut.s_axil_awaddr.value = REG_OFFSET_BASE
-    dut.s_axil_wdata.value = 7
-    dut.s_axil_wstrb.value = 0xF
-    await bus._handshake(["aw", "w"])
-    for _ in range(4):
-        await RisingEdge(dut.aclk)
-    await ReadOnly()
-    assert int(dut.s_axil_bvalid.value) == 1, "no B response for a write"
-    await RisingEdge(dut.aclk)
+    await bus.hold_write_response(REG_OFFSET_BASE, 7)
     await tb.reset()
     for chan in range(p.NCH):
         assert await bus.read(REG_OFFSET_BASE + 4 * chan) == (0, OKAY)
@@ -909,12 +816,7 @@ async def test_zero_toggles_idle(dut):
         await stream_and_check(tb, whole_frames(p, 60), f"round {round_index}")
         tb.set_full_rate()
         await tb.cycles(p.latency + 10)
-        counter = ToggleCounter(signals)
-        toggles = await counter.count(dut.aclk, IDLE_CYCLES)
-        counts.append(toggles)
-        worst = sorted(counter.toggles.items(), key=lambda item: -item[1])[:10]
-        log(dut, f"round {round_index}: {toggles} toggles in {IDLE_CYCLES} idle cycles")
-        assert toggles == 0, f"{toggles} toggles in {IDLE_CYCLES} idle cycles: {worst}"
+        counts.append(await check_idle_toggles(dut, signals, IDLE_CYCLES, f"round {round_index}"))
     record("idle_toggles", counts)
 
 
@@ -975,17 +877,7 @@ def required_cover_points(params):
 @cocotb.test()
 async def test_cover_summary(dut):
     """Every required cover point of this parameter set was hit by the tests above."""
-    params = params_from_env()
-    cocotb.start_soon(Clock(dut.aclk, CLOCK_PERIOD_NS, unit="ns").start())
-    Watchdog(dut.aclk, 10, "test_cover_summary")
-    required = required_cover_points(params)
-    counts = {name: COVER_COUNTS.get(name, 0) for name in required}
-    for name, hits in counts.items():
-        log(dut, f"cover {name}: {hits}")
-    Path("top_results.json").write_text(json.dumps({"cover": counts, "measurements": MEASUREMENTS}, indent=1))
-    await ClockCycles(dut.aclk, 2)
-    missed = [name for name, hits in counts.items() if hits == 0]
-    assert not missed, f"cover points not hit: {missed}"
+    await cover_summary(dut, required_cover_points(params_from_env()), MEASUREMENTS)
 
 
 # --------------------------------------------------------------------------------------------
