@@ -1,7 +1,8 @@
-// Checker of ogc_cal: the state is legal and moves as specified, counts never pass 2^CAL_LOG2,
-// samples are taken only while summing, the accumulators load only with a counted sample, and
-// the posted result of every channel is the exact mean of the samples it counted (a plain sum
-// kept here, then an arithmetic shift).
+// Checker of ogc_cal: the state is legal and moves as specified, counts never pass 2^CAL_LOG2
+// and step only with a taken sample, samples are taken exactly while summing a channel that
+// still counts, the posting comes exactly when every count is complete, the accumulators load
+// only with a counted sample, and the posted result of every channel is the exact mean of the
+// samples it counted (a plain sum kept here, then an arithmetic shift).
 `default_nettype none  // a misspelt bind connection must not become an implicit net
 module ogc_cal_chk #(
     parameter int NCH   = 4,
@@ -99,8 +100,64 @@ module ogc_cal_chk #(
   assert property (cal_state == ST_IDLE && regs_cal_start |=> cal_state == ST_ARMED &&
       cal_target == OGC_CAL_CNT_W'(1) << $past(
       regs_cal_log2
+  ) && cal_shift == OGC_CAL_LOG2_W'(OGC_CAL_LOG2_MAX) - $past(
+      regs_cal_log2
   ))
   else $error("ogc_cal: CAL_START did not arm with 2^CAL_LOG2 samples per channel");
+
+  a_idle_holds :
+  assert property (cal_state == ST_IDLE && !regs_cal_start |=> cal_state == ST_IDLE)
+  else $error("ogc_cal: left IDLE without a CAL_START");
+
+  a_run_holds :
+  assert property (cal_state == ST_RUN && !cal_done_set |=> cal_state == ST_RUN)
+  else $error("ogc_cal: run ended without a posting");
+
+  // The count of the admitted channel, every count complete, and the counts after this edge.
+  logic [OGC_CAL_CNT_W-1:0] chk_count_sel;
+  logic chk_all_full;
+  logic [NCH*OGC_CAL_CNT_W-1:0] chk_count_next;
+
+  always_comb begin
+    chk_count_sel  = '0;
+    chk_all_full   = 1'b1;
+    chk_count_next = cal_count;
+    for (int chan = 0; chan < NCH; chan++) begin
+      if (int'(frm_chan) == chan) chk_count_sel = cal_count[chan*OGC_CAL_CNT_W+:OGC_CAL_CNT_W];
+      if (cal_count[chan*OGC_CAL_CNT_W+:OGC_CAL_CNT_W] != cal_target) chk_all_full = 1'b0;
+      if (regs_cal_start && cal_state == ST_IDLE) begin
+        chk_count_next[chan*OGC_CAL_CNT_W+:OGC_CAL_CNT_W] = '0;
+      end else if (cal_take && int'(frm_chan) == chan) begin
+        chk_count_next[chan*OGC_CAL_CNT_W+:OGC_CAL_CNT_W] =
+            cal_count[chan*OGC_CAL_CNT_W+:OGC_CAL_CNT_W] + 1'b1;
+      end
+    end
+  end
+
+  a_take :
+  assert property (cal_take == (cal_state == ST_RUN && frm_admit && chk_count_sel != cal_target))
+  else $error("ogc_cal: sample taken other than on an admission of a channel that still counts");
+
+  a_count_next :
+  assert property (1'b1 |=> cal_count == $past(chk_count_next))
+  else $error("ogc_cal: counts not cleared by CAL_START or not stepped by a taken sample");
+
+  a_valid_s1 :
+  assert property (1'b1 |=> cal_valid_s1 == $past(cal_take))
+  else $error("ogc_cal: stage 1 valid is not the taken sample of the last edge");
+
+  a_target_pow2 :
+  assert property (cal_busy |-> cal_shift <= OGC_CAL_LOG2_W'(OGC_CAL_LOG2_MAX) &&
+      cal_target == OGC_CAL_CNT_W'(1) << (OGC_CAL_LOG2_W'(OGC_CAL_LOG2_MAX) - cal_shift))
+  else $error("ogc_cal: target is not 2^CAL_LOG2 with the pre-shift 16-CAL_LOG2");
+
+  a_post_exact :
+  assert property (cal_done_set == (cal_state == ST_RUN && chk_all_full && !cal_valid_s1))
+  else $error("ogc_cal: posting not exactly when every count is complete and the last added");
+
+  a_idle_at_release :
+  assert property ($fell(chk_in_reset) |-> cal_state == ST_IDLE && !cal_valid_s1)
+  else $error("ogc_cal: calibration not idle when reset releases");
 
   a_no_start_while_busy :
   assert property (regs_cal_start |-> !cal_busy)

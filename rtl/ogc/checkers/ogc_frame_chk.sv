@@ -1,6 +1,7 @@
-// Checker of ogc_frame: the channel counter stays below NCH and follows the framing table, the
-// admission and the frame boundary follow their definitions, FRAME_ERR marks exactly the beats
-// that break the framing.
+// Checker of ogc_frame: the channel counter stays below NCH and follows the framing table, holds
+// while the pipeline does not advance, the admission and the frame boundary follow their
+// definitions and a boundary leaves no frame open, FRAME_ERR marks exactly the beats that break
+// the framing.
 `default_nettype none  // a misspelt bind connection must not become an implicit net
 module ogc_frame_chk #(
     parameter int NCH   = 4,
@@ -85,6 +86,24 @@ module ogc_frame_chk #(
   a_open_is_off_chan0 :
   assert property (NCH == 1 || frm_open == (frm_chan != '0))
   else $error("ogc_frame: open-frame flag disagrees with the counter");
+
+  a_stall_holds :
+  assert property (!dp_advance |=> $stable(frm_chan) && $stable(frm_open))
+  else $error("ogc_frame: counter moved while the pipeline did not advance");
+
+  a_boundary_closes :
+  assert property (frm_swap_ok |=> !frm_open && frm_chan == '0)
+  else $error("ogc_frame: a frame is open after a frame boundary edge");
+
+  // The edge admitting the first beat of a frame is not a boundary, unless that beat carries
+  // TLAST and so ends its frame at once.
+  a_first_beat_not_boundary :
+  assert property (frm_admit && !frm_open && !inbuf_last |-> !frm_swap_ok)
+  else $error("ogc_frame: the first beat of a frame taken as a frame boundary");
+
+  a_idle_at_release :
+  assert property ($fell(chk_in_reset) |-> frm_chan == '0 && !frm_open)
+  else $error("ogc_frame: counter not at channel 0 with no frame open when reset releases");
 
   c_early_tlast :
   cover property (frm_admit && inbuf_last && !frm_last);
