@@ -1,7 +1,8 @@
 // Checker of lat_regs: the AXI4-Lite channel rules on its ports, the error answer of every
-// write and read from an independent decode of the byte offsets, the shadow lock while BUSY,
-// commit start only when not BUSY, sticky SAT (set by a pulse, cleared only by a write of one)
-// and the STATUS read data.
+// write and read from an independent decode of the byte offsets, the shadow bank against a
+// model of the accepted writes, the shadow lock while BUSY, a refused write changing nothing,
+// commit start only when not BUSY and with its OKAY response, sticky SAT (set by a pulse,
+// cleared only and always by a write of one without a pulse) and the STATUS read data.
 `default_nettype none  // a misspelt bind connection must not become an implicit net
 module lat_regs_chk #(
     parameter int M     = 8,
@@ -147,9 +148,44 @@ module lat_regs_chk #(
       ((wr_kind == KIND_COMMIT || wr_kind == KIND_K) && busy);
   wire wr_ok = reg_wr_en && !reg_wr_err;
   wire sat_set = (|eng_sat_s2) || out_sat_s3;
-  // Only the START, SAT and coefficient bits of the write data decide anything here.
-  wire unused_wr_data = &{1'b0, reg_wr_data};
   wire sat_clear_write = wr_ok && wr_kind == KIND_STATUS && reg_wr_strb[0] && reg_wr_data[2];
+
+  // ---------------------------------------------------------------------------
+  // Model of the shadow bank: on an accepted write to K[m], the old sign-extended 32-bit
+  // image with the strobed bytes replaced, cut to BK bits.
+  // ---------------------------------------------------------------------------
+  wire [31:0] wr_k_idx = 32'(int'(reg_wr_addr) - K_BASE / 4);  // m - 1 of a K write
+  logic [M*BK-1:0] chk_k_model;
+  logic [31:0] chk_old_image;
+  logic [31:0] chk_new_image;
+
+  always_comb begin
+    chk_old_image = '0;
+    for (int i = 0; i < M; i++) begin
+      if (wr_k_idx == 32'(i)) chk_old_image = 32'($signed(chk_k_model[i*BK+:BK]));
+    end
+    chk_new_image = chk_old_image;
+    for (int b = 0; b < 4; b++) begin
+      if (reg_wr_strb[b]) chk_new_image[b*8+:8] = reg_wr_data[b*8+:8];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_k_model <= '0;
+    end else if (wr_ok && wr_kind == KIND_K) begin
+      for (int i = 0; i < M; i++) begin
+        if (wr_k_idx == 32'(i)) chk_k_model[i*BK+:BK] <= chk_new_image[BK-1:0];
+      end
+    end
+  end
+
+  // The image bytes above bit BK-1 are cut off, as in the unit.
+  wire unused_new_image = &{1'b0, chk_new_image};
+
+  a_shadow_model :
+  assert property (regs_shadow_k == chk_k_model)
+  else $error("lat_regs: shadow bank differs from the model of the accepted writes");
 
   a_wr_err :
   assert property (reg_wr_en |-> reg_wr_err == exp_wr_err)
@@ -201,6 +237,22 @@ module lat_regs_chk #(
   assert property (regs_commit_start |-> $past(!busy))
   else $error("lat_regs: commit started while BUSY");
 
+  a_idle_at_release :
+  assert property ($fell(chk_in_reset) |-> !regs_commit_start && !regs_sat)
+  else $error("lat_regs: commit start or SAT set when reset releases");
+
+  a_commit_with_bvalid :
+  assert property (regs_commit_start |-> $past(reg_wr_en) && s_axil_bvalid && s_axil_bresp == 2'b00)
+  else $error("lat_regs: commit start not on the edge its OKAY response loads");
+
+  a_err_changes_nothing :
+  assert property (reg_wr_en && reg_wr_err |=> $stable(
+      regs_shadow_k
+  ) && !regs_commit_start && (regs_sat || !$past(
+      regs_sat
+  )))
+  else $error("lat_regs: a write answered SLVERR changed a register");
+
   // ---------------------------------------------------------------------------
   // Sticky SAT.
   // ---------------------------------------------------------------------------
@@ -215,6 +267,10 @@ module lat_regs_chk #(
   a_sat_rise :
   assert property (!regs_sat && !sat_set |=> !regs_sat)
   else $error("lat_regs: SAT rose without a saturation pulse");
+
+  a_sat_clear :
+  assert property (sat_clear_write && !sat_set |=> !regs_sat)
+  else $error("lat_regs: a STATUS write of one without a pulse did not clear SAT");
 
   c_sat_set_and_clear :
   cover property (sat_set && sat_clear_write);
