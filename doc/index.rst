@@ -20,17 +20,22 @@ FIR filter core (``fir``)                   `specification <fir/spec.rst>`__,
                                             `formal proofs <fir/formal.rst>`__
 offset and gain correction (``ogc``)        `specification <ogc/spec.rst>`__,
                                             `integration guide <ogc/integration.rst>`__,
-                                            `test plan <ogc/testplan.rst>`__
+                                            `test plan <ogc/testplan.rst>`__,
+                                            `formal proofs <ogc/formal.rst>`__
 CIC decimator (``cic``)                     `specification <cic/spec.rst>`__,
                                             `integration guide <cic/integration.rst>`__,
-                                            `test plan <cic/testplan.rst>`__
+                                            `test plan <cic/testplan.rst>`__,
+                                            `formal proofs <cic/formal.rst>`__
 biquad IIR cascade (``bq``)                 `specification <bq/spec.rst>`__,
                                             `integration guide <bq/integration.rst>`__,
-                                            `test plan <bq/testplan.rst>`__
+                                            `test plan <bq/testplan.rst>`__,
+                                            `formal proofs <bq/formal.rst>`__
 lattice FIR (``lat``)                       `specification <lat/spec.rst>`__,
                                             `integration guide <lat/integration.rst>`__,
-                                            `test plan <lat/testplan.rst>`__
+                                            `test plan <lat/testplan.rst>`__,
+                                            `formal proofs <lat/formal.rst>`__
 polyphase half-band decimator (``hbd``)     `specification <hbd/spec.rst>`__,
                                             `integration guide <hbd/integration.rst>`__,
-                                            `test plan <hbd/testplan.rst>`__
+                                            `test plan <hbd/testplan.rst>`__,
+                                            `formal proofs <hbd/formal.rst>`__
 ==========================================  ==========================================================

@@ -447,5 +447,6 @@ Not tested, and why
   top level uses the reset value and random values.
 * The specification has no state-array rule (every array is under the limit
   over the whole range), so there is none to test.
-* Gate-level, formal, coverage and mutant runs are separate targets and not
-  part of this plan's tests.
+* Coverage (section "Coverage" above) and the formal proofs ("dovetail-fir:
+  polyphase half-band decimator, formal proofs") are separate targets of the block's
+  sign-off; gate-level and mutant runs are not yet set up for the block.

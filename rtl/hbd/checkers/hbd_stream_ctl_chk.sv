@@ -178,6 +178,12 @@ module hbd_stream_ctl_chk #(
   assert property (ctl_swap_ok == (ctl_advance && at_boundary))
   else $error("hbd_stream_ctl: swap_ok is not advance at next pass 0");
 
+  // Between outputs: a pass still waiting for its fetch at a swap point is the last of its
+  // output, so no output has fetched some passes before the swap and some after it.
+  a_swap_between_outputs :
+  assert property (ctl_swap_ok && ctl_valid_s1 |-> ctl_pass_idx_s1 == PASS_LAST)
+  else $error("hbd_stream_ctl: swap_ok while an output still has passes to issue");
+
   a_next_pass_range :
   assert property (int'(ctl_next_pass_s0) < HBD_P)
   else $error("hbd_stream_ctl: next pass index not below P");
@@ -227,6 +233,8 @@ module hbd_stream_ctl_chk #(
       ctl_rd_addr_b_s1
   ) && $stable(
       ctl_phase
+  ) && $stable(
+      ctl_even_wr_addr
   ) && $stable(
       ctl_odd_ptr
   ) && $stable(
@@ -280,6 +288,10 @@ module hbd_stream_ctl_chk #(
   a_odd_ptr :
   assert property (ctl_odd_ptr == chk_odd_ptr)
   else $error("hbd_stream_ctl: odd pointer is not 0 after reset, +1 mod K per odd admission");
+
+  a_odd_ptr_range :
+  assert property (int'(ctl_odd_ptr) < HBD_K)
+  else $error("hbd_stream_ctl: odd pointer not below K");
 
   // The centre sample of output m is slot m mod K, read on the fetch of pass 0.
   a_centre_slot :

@@ -11,11 +11,11 @@ and the folded filters' commit check, coefficient bank and final adder) and noth
 | block | top | what it is | state |
 |---|---|---|---|
 | `fir` | `fir_top` | time-shared FIR filter: L MAC lanes serve N taps from a circular sample buffer, commit check of the tap set against the accumulator's range | release 1.0: every feature built; lint, test, elab, coverage, formal, mutants and the layout passed (see "FIR core release 1.0") |
-| `ogc` | `ogc_top` | per-channel offset and gain correction with an offset-calibration accumulator, one sample per cycle | every unit built and tested at the top; line and branch coverage checked; floorplan timing met; formal, mutants and the layout not yet run |
-| `cic` | `cic_top` | Hogenauer CIC decimator, NCH channels, run-time decimation ratio, one-bit or multi-bit input | every unit built and tested at the top; line and branch coverage checked; floorplan timing met; formal, mutants and the layout not yet run |
-| `bq` | `bq_top` | cascade of second-order IIR sections in direct form I on L time-shared MAC engines, stability check on commit | every unit built and tested at the top; line and branch coverage checked; floorplan timing met; formal, mutants and the layout not yet run |
-| `lat` | `lat_top` | M-stage FIR lattice with programmable reflection coefficients on E stage engines, the coefficient swap following the wavefront | every unit built and tested at the top; line and branch coverage checked; floorplan timing met; formal, mutants and the layout not yet run |
-| `hbd` | `hbd_top` | polyphase half-band decimator: K unique taps pre-added on L time-shared lanes over an even-phase buffer, the centre tap as a shift of the delayed odd phase, commit check on the full tap set | every unit built and tested at the top; line and branch coverage checked; floorplan timing met; formal, mutants and the layout not yet run |
+| `ogc` | `ogc_top` | per-channel offset and gain correction with an offset-calibration accumulator, one sample per cycle | every unit built and tested at the top; line and branch coverage and formal proofs of the control units checked; floorplan timing met; mutants and the layout not yet run |
+| `cic` | `cic_top` | Hogenauer CIC decimator, NCH channels, run-time decimation ratio, one-bit or multi-bit input | every unit built and tested at the top; line and branch coverage and formal proofs of the control units checked; floorplan timing met; mutants and the layout not yet run |
+| `bq` | `bq_top` | cascade of second-order IIR sections in direct form I on L time-shared MAC engines, stability check on commit | every unit built and tested at the top; line and branch coverage and formal proofs of the control units checked; floorplan timing met; mutants and the layout not yet run |
+| `lat` | `lat_top` | M-stage FIR lattice with programmable reflection coefficients on E stage engines, the coefficient swap following the wavefront | every unit built and tested at the top; line and branch coverage and formal proofs of the control units checked; floorplan timing met; mutants and the layout not yet run |
+| `hbd` | `hbd_top` | polyphase half-band decimator: K unique taps pre-added on L time-shared lanes over an even-phase buffer, the centre tap as a shift of the delayed odd phase, commit check on the full tap set | every unit built and tested at the top; line and branch coverage and formal proofs of the control units checked; floorplan timing met; mutants and the layout not yet run |
 
 The shared cells are `dsp_reset_sync`, `dsp_skid_buf`, `dsp_axil_slave`, `dsp_commit_check`,
 `dsp_coeff_bank` and `dsp_final_add` in `rtl/common/`, specified in
@@ -66,11 +66,15 @@ Every target takes the blocks in turn (`fir ogc cic bq lat hbd` and the shared c
   block's top-level cover-point test did not run and pass in every top-level set. Verilator counts
   statement blocks and branches of procedural code; continuous assignments and generate
   alternatives are not measured.
-- `make formal`: SymbiYosys proves the key control properties of the shared skid buffer and AXI4-Lite
-  slave and of the FIR core's commit check, stream control and register file
-  ([doc/fir/formal.rst](doc/fir/formal.rst)), the commit check and the register file at the
-  delivered N = 32 as well as at small N; every proved property is also a concurrent assertion of
-  a bound checker. Any task that does not end PASS fails.
+- `make formal`: SymbiYosys proves, without a bound, the key control properties of the shared
+  skid buffer and AXI4-Lite slave, of the FIR core's commit check, stream control and register
+  file ([doc/fir/formal.rst](doc/fir/formal.rst); the commit check and the register file at the
+  delivered N = 32 as well as at small N), and of each companion block's control units
+  (`doc/BLK/formal.rst`: the frame, register and calibration control of `ogc`, the frame control
+  and registers of `cic`, the slot sequencer and commit check of `bq`, the sequencer and
+  registers of `lat`, the stream control and the commit check at the half-band mapping of
+  `hbd`); every proved property is also a concurrent assertion of a bound checker. Any task that
+  does not end PASS fails.
 - `make mutants`: the FIR core's 30 one-line RTL faults drawn once with `shuf`
   (`tests/fir/mutants/mutants.tsv`, deliberate test bugs), each applied to a copy of the tree and run
   against the test named for it; fails unless each is killed in simulation or is one of at most
@@ -158,9 +162,12 @@ one write and one read outstanding, as before: its register timing did not chang
 
 Every feature not yet built, failing test, missed target and known weakness, one line each.
 
-- `ogc`, `cic`, `bq`, `lat`, `hbd`: formal proofs, mutants, the layout and the gate-level checks
-  are not yet set up; `make formal`, `mutants` and `pnr` skip these blocks for that reason (their
-  `BLK_SIGNOFF` in `rtl/BLK/BLK.mk` names coverage only).
+- `ogc`, `cic`, `bq`, `lat`, `hbd`: mutants, the layout and the gate-level checks are not yet set
+  up; `make mutants` and `pnr` skip these blocks for that reason (their `BLK_SIGNOFF` in
+  `rtl/BLK/BLK.mk` names coverage and formal only). Their proofs cover the control units named
+  in each `doc/BLK/formal.rst`, not the datapath units, and at small parameter sets: the widest
+  sets of `cic` (RMAX = 4096) and `lat` (M = 32) did not close within the time budget and are
+  not proved.
 - Coverage: every simulation starts from random register values, so a point reached only before
   the first reset counts as hit. Three such points are known: the out-of-range zero of the
   guarded reads of `hbd_sample_buf` (counted as missed, `hbd` branches are 85/88) and the
