@@ -1,6 +1,6 @@
-=================================================
- dovetail-fir: biquad IIR cascade: formal proofs
-=================================================
+===============================================
+dovetail-fir: biquad IIR cascade, formal proofs
+===============================================
 
 .. contents::
    :local:

@@ -805,7 +805,10 @@ Assertions
 
 The checkers in ``rtl/bq/checkers/`` are SystemVerilog modules bound to the
 units; they are never in the synthesis file list and run, with
-``--assert``, in every Verilator test.
+``--assert``, in every Verilator test. The table names the
+main properties of each checker; the properties proved without a bound, each
+also a concurrent assertion of its unit's checker, are listed in
+"dovetail-fir: biquad IIR cascade, formal proofs".
 
 =====================  ============================================================
 checker (bound to)     properties

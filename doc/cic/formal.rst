@@ -1,6 +1,6 @@
-=====================================
-dovetail-fir: CIC decimator, formal
-=====================================
+==========================================
+dovetail-fir: CIC decimator, formal proofs
+==========================================
 
 .. contents::
    :local:

@@ -522,7 +522,10 @@ Assertions
 
 The checkers in ``rtl/cic/checkers/`` are SystemVerilog modules bound to the
 units; they are never in the synthesis file list and run, with
-``--assert``, in every Verilator test.
+``--assert``, in every Verilator test. The table names the
+main properties of each checker; the properties proved without a bound, each
+also a concurrent assertion of its unit's checker, are listed in
+"dovetail-fir: CIC decimator, formal proofs".
 
 =======================  ==============================================================
 checker (bound to)       properties

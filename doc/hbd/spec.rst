@@ -827,8 +827,12 @@ Assertions
 
 The checkers in ``rtl/hbd/checkers/`` are SystemVerilog modules bound to the
 units; they are never in the synthesis file list and run, with
-``--assert``, in every Verilator test. The checkers of the shared cells live
-in ``rtl/common/checkers/`` and are listed in ``hbd_checkers.f`` as well.
+``--assert``, in every Verilator test. The table names the
+main properties of each checker; the properties proved without a bound, each
+also a concurrent assertion of its unit's checker, are listed in
+"dovetail-fir: polyphase half-band decimator, formal proofs". The checkers
+of the shared cells live in ``rtl/common/checkers/`` and are listed in
+``hbd_checkers.f`` as well.
 
 =====================  ============================================================
 checker (bound to)     properties

@@ -1,6 +1,6 @@
-===================================
-dovetail-fir: lattice formal proofs
-===================================
+========================================
+dovetail-fir: lattice FIR, formal proofs
+========================================
 
 .. contents::
    :local:

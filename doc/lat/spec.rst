@@ -649,7 +649,10 @@ Assertions
 
 The checkers in ``rtl/lat/checkers/`` are SystemVerilog modules bound to the
 units; they are never in the synthesis file list and run, with
-``--assert``, in every Verilator test. The shared cells bring their own.
+``--assert``, in every Verilator test. The table names the
+main properties of each checker; the properties proved without a bound, each
+also a concurrent assertion of its unit's checker, are listed in
+"dovetail-fir: lattice FIR, formal proofs". The shared cells bring their own.
 
 =====================  ============================================================
 checker (bound to)     properties

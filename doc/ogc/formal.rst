@@ -1,6 +1,6 @@
-=====================================
-ogc: formal proofs
-=====================================
+=======================================================
+dovetail-fir: offset and gain correction, formal proofs
+=======================================================
 
 .. contents::
    :local:
