@@ -92,12 +92,13 @@ Every target takes the blocks in turn (`fir ogc cic bq lat hbd` and the shared c
   (`make gate-sim`): a reset from X with every control output known and the readies rising on the
   third edge, and one program-and-stream test bit-exact against the model.
 
-CI time, measured with `bash .ci/run` on a clean clone with an empty HOME, five blocks and the
-shared cells: 967 s (16 min) on 8 cores, of which `make test` 569 s (812 passed, 1 expected
-failure, see "Known issues"), `make formal` 150 s and `make mutants` 195 s; 2887 s (48 min) on
-two cores under `taskset -c 6,7`, measured on the tree before the last four N = 32 proof tasks
-(about 35 s more) were added. CI's hard limit is 120 minutes; the target is 30 minutes on 8
-cores and 100 minutes on two with all six blocks.
+CI time, measured with `bash .ci/run` on a clean clone with an empty HOME, all six blocks and the
+shared cells, two runs side by side on one 8-core machine: 1580 s (26 min) on six cores under
+`taskset -c 0-5`, of which `make test` 937 s (1067 passed), `make formal` 310 s (79 tasks, all
+PASS) and `make mutants` 271 s (29 killed, M05 waived); 3737 s (62 min) on two cores under
+`taskset -c 6,7`, of which `make test` 2592 s, `make formal` 298 s and `make mutants` 786 s.
+Both ran commit e02e18f; the later commits change documents only. CI's hard limit is 120
+minutes; the target is 30 minutes on 8 cores and 100 minutes on two.
 
 ## FIR core release 1.0
 
@@ -128,7 +129,7 @@ one write and one read outstanding, as before: its register timing did not chang
 | latency, idle engine | P + K, K at most 8 | 15 at the defaults (K = 7), 16 at N = 33 L = 4, 8 at N = L = 4, 14 at L = 1 | `make test` (same test) |
 | SQNR against lfilter, three tap sets | within 1 dB of the reference document's expression | within 0.35 dB at every top-level parameter set | `make test` (tests/fir/top `test_sqnr_design_sets`, tests/fir/model) |
 | datapath toggles with s_axis idle | 0 | 0 over 200 idle cycles, every signal of the design | `make test` (tests/fir/top `test_zero_toggles_idle`) |
-| RTL line and branch coverage | 90 % | rtl/fir: 64/64 lines, 98/98 branches; rtl/common (from every block's simulations): 13/13 lines, 46/46 branches (100 %); no exclusion | `make coverage` |
+| RTL line and branch coverage | 90 % | rtl/fir: 43/43 lines, 60/60 branches; rtl/common (from every block's simulations, six cells): 31/31 lines, 80/80 branches (100 %); no exclusion | `make coverage` |
 | formal proofs | every task PASS | 24 of 24 tasks PASS (the shared skid buffer and AXI4-Lite slave; the FIR commit check, on `dsp_commit_check` at the FIR's settings, and the register file at N = 32 and at small N; the stream control), each property also a concurrent assertion run in simulation | `make formal` |
 | mutants | every mutant killed, at most two waived | 29 killed, 1 waived (M05: the AR address register loads on ARVALID, functionally equivalent); eighteen of the drawn lines now sit in the shared cells they moved to, each fault unchanged | `make mutants` |
 | layout at 300 MHz on ASAP7, defaults | no negative slack at WC and BC, routed, no DRC | worst setup slack +1435 ps (WC) and +1675 ps (BC), worst hold slack +43.3 ps (WC) and +8.3 ps (BC), every net routed, 0 DRC violations; 13,905 cells after synthesis, 1,832 um2 placed | `make pnr BLOCK=fir` |
@@ -157,6 +158,7 @@ one write and one read outstanding, as before: its register timing did not chang
 | hbd | SQNR against lfilter then decimation by two, three remez half-band designs | within 1 dB of the reference document's expression | within 0.41 dB at every top-level set | `make test` (tests/hbd/top, tests/hbd/model) |
 | hbd | datapath toggles with s_axis idle | 0 | 0 at every top-level set, every signal of the design | `make test` (tests/hbd/top) |
 | hbd | floorplan, WC setup slack at 300 MHz | not negative | +1586 ps at the defaults (17,233 cells, 1,999 um2), +996 ps at NT = 127 L = 16 BIN = 24 BCOEFF = 24 BACC = 56 BOUT = 32 (138,028 cells, 15,847 um2) | `make floorplan BLOCK=hbd` |
+| every companion block | RTL line and branch coverage | 90 % | 100 % each: ogc 46/46 lines and 80/80 branches, cic 53/53 and 96/96, bq 95/95 and 121/121 (one exclusion), lat 45/45 and 60/60, hbd 51/51 and 88/88 | `make coverage` |
 
 ## Known issues
 
@@ -195,9 +197,16 @@ Every feature not yet built, failing test, missed target and known weakness, one
   apart, then 14) at the average rate of one per ceil(M/E) cycles; they are evenly spaced only when
   samples arrive exactly ceil(M/E) cycles apart, and the constant latency 2M + 5 holds for samples
   at least that far apart.
-- The top-level testbenches of the companion blocks repeat parts of the FIR core's (AXI4-Lite
-  register routines, stream set-up, scoreboards); only the runner, the bench helpers and the
-  elaboration checks are shared so far (tests/lib/).
+- `hbd` repeats two pieces of the FIR core's RTL that a shared cell could serve: the pass
+  pipeline of `hbd_stream_ctl` (issued pass, lane load enables with the ragged last pass, the
+  Qout token) is `fir_stream_ctl`'s, and the multiply and accumulate stages of `hbd_lane` are
+  `fir_lane`'s; their checkers and formal harnesses repeat in the same way. Each block's
+  scoreboards and pass-stall cover logic stay in its own testbench.
+- `hbd`: the global `advance` enable fans out to every pipeline register of the block (some
+  thousands of flops at NT = 127, L = 16); the floorplan timing run uses ideal wires, so this
+  tree is timed only once a layout of the block is run.
+- `hbd`: the read multiplexers of `hbd_sample_buf` return zero for an address at or past the
+  last slot, which the checkers show never occurs; the guard costs a compare per read port.
 - `cic`: the per-channel integrator and comb state is addressed by the registered channel index
   instead of rotating through the stage (a decision, specification "Channels and frames"): an
   early TLAST restarts the channel count with no dead cycle, and only one state word per stage
