@@ -205,6 +205,9 @@ Every feature not yet built, failing test, missed target and known weakness, one
 - `hbd`: the global `advance` enable fans out to every pipeline register of the block (some
   thousands of flops at NT = 127, L = 16); the floorplan timing run uses ideal wires, so this
   tree is timed only once a layout of the block is run.
+- `hbd`: the checker of `hbd_final_add` tracks only that some centre sample is in stage 4 when a
+  sum is valid, not that it is that output's own; the match rests on the load-order properties
+  and on `hbd_sample_buf_chk`'s oldest-sample property, and on the bit-exact top-level tests.
 - `hbd`: the read multiplexers of `hbd_sample_buf` return zero for an address at or past the
   last slot, which the checkers show never occurs; the guard costs a compare per read port.
 - `cic`: the per-channel integrator and comb state is addressed by the registered channel index
