@@ -200,7 +200,11 @@ Every feature not yet built, failing test, missed target and known weakness, one
 - `hbd` repeats two pieces of the FIR core's RTL that a shared cell could serve: the pass
   pipeline of `hbd_stream_ctl` (issued pass, lane load enables with the ragged last pass, the
   Qout token) is `fir_stream_ctl`'s, and the multiply and accumulate stages of `hbd_lane` are
-  `fir_lane`'s; their checkers and formal harnesses repeat in the same way. Each block's
+  `fir_lane`'s; their checkers and formal harnesses repeat in the same way. The shared
+  `dsp_commit_check` has two formal harnesses that differ only in the mapping and in the
+  commit-start assumption (`formal/fir/fir_commit_check_formal.sv`,
+  `formal/hbd/hbd_commit_check_formal.sv`); one harness in `formal/common/` taking the cell's
+  parameters would serve both. Each block's
   scoreboards and pass-stall cover logic stay in its own testbench.
 - `hbd`: the global `advance` enable fans out to every pipeline register of the block (some
   thousands of flops at NT = 127, L = 16); the floorplan timing run uses ideal wires, so this
