@@ -193,7 +193,10 @@ Output. With s the SHIFT of the output frame:
 
 ``>>`` is arithmetic, so the rounding is half up (-2.5 becomes -2, 2.5
 becomes 3); the rounding add is BREG+1 bits wide and cannot wrap. ``sat``
-clamps to [-2^(BOUT-1), 2^(BOUT-1)-1]; a clamped word sets STATUS.SAT.
+clamps to [-2^(BOUT-1), 2^(BOUT-1)-1]; a clamped word sets STATUS.SAT one
+edge after the word is shifted and saturated, also while a stall holds the
+word (for the channel-0 word, edge a+6+2*ORDER of the table in `Latency`_,
+the edge that moves it into the output buffer).
 
 Worked numbers at the defaults (ORDER = 5, R = RMAX = 64, D = 1, BIN = 4,
 BREG = 34, BOUT = 24, SHIFT = 10): a full-scale DC input of -8 settles at
@@ -214,9 +217,10 @@ channel:
 * a frame ends with the sample that returns the counter to 0 (channel NCH-1,
   or an earlier TLAST);
 * a sample whose TLAST differs from (channel == NCH-1) sets STATUS.FRAME_ERR
-  (sticky). No sample is dropped: every sample is integrated into the state
-  of the channel the counter gives it. NCH = 1: every sample is a frame and
-  must carry TLAST.
+  (sticky); FRAME_ERR is set one edge after the sample's admission. No
+  sample is dropped: every sample is integrated into the state of the
+  channel the counter gives it. NCH = 1: every sample is a frame and must
+  carry TLAST.
 
 Per-channel state is addressed, not rotated: each integrator keeps one word
 per channel and each comb D words per channel, and a sample reads and writes
@@ -264,10 +268,12 @@ samples. ``cic_frame`` runs a three-state sequence:
   executes the write (BVALID rises) ENABLED rises two edges later, and
   s_axis_tready with it. Writing 1 while ENABLE is already 1 changes nothing.
 * Writing ENABLE = 0 drops ENABLED and s_axis_tready on the edge that
-  executes the write. The samples already accepted (at most two, in the input
-  buffer) are still integrated, and every output frame completed by them or
-  already in the pipeline still leaves on m_axis; a partial decimating frame
-  is abandoned. Nothing already computed is dropped.
+  executes the write. ENABLED is RUN and ENABLE, so an ENABLE = 0 executed on
+  the edge that ends CLEAR leaves ENABLED and s_axis_tready low. The samples
+  already accepted (at most two, in the input buffer) are still integrated,
+  and every output frame completed by them or already in the pipeline still
+  leaves on m_axis; a partial decimating frame is abandoned. Nothing already
+  computed is dropped.
 * The pipeline is drained 2*ORDER + NCH + 4 advancing cycles after the last
   admission. A start requested before that (or while m_axis backpressure
   holds the pipeline) waits in IDLE, with ENABLED = 0, until it is drained;
@@ -295,7 +301,8 @@ offset     name      access      reset        fields
 
 * STATUS: writing 1 to SAT or FRAME_ERR clears it; writing 0 leaves it. A
   sticky bit set by an event in the same cycle as its clear stays set. Bits
-  3..31 are ignored on write.
+  3..31 are ignored on write. STATUS reacts only to strobed bytes: the bit-0
+  SLVERR and the clears of SAT and FRAME_ERR need byte 0 strobed.
 * CTRL: bits 1..31 are ignored on write.
 * RATE and SHIFT are numbers: the legality check applies to the whole 32-bit
   image after the byte merge, so a value with any bit above its field set is
@@ -307,10 +314,11 @@ offset     name      access      reset        fields
   executes the write uses the old value; an output frame whose decimating
   input frame's first sample is accepted on s_axis after that edge uses the
   new one.
-* Timing (``dsp_axil_slave``): a write executes on the edge after AW and W
-  are both held, and BVALID rises on that edge; the AR handshake edge
-  registers the address, and RDATA and RVALID load on the next edge. A read
-  in the same cycle as a write's execution sees the old value.
+* Timing (``dsp_axil_slave`` with OUTSTANDING = 2): with the slave idle, a
+  write executes on the edge after AW and W are both held, and BVALID rises
+  on that edge; the AR handshake edge registers the address, and RDATA and
+  RVALID load on the next edge. A read in the same cycle as a write's execution sees the old
+  value.
 
 Partial writes: the new image of a register is its old image with the
 strobed bytes replaced. The checks apply to the merged image. WSTRB = 0 on
@@ -323,15 +331,18 @@ Error responses
 event                                                  response
 =====================================================  =========================================
 read or write of an unmapped offset (0x010..0xFFF)     SLVERR; nothing changes; read data 0
-STATUS write with 1 in bit 0 (ENABLED, read-only)      SLVERR; nothing changes (SAT and FRAME_ERR
-                                                       are not cleared either)
+STATUS write with byte 0 strobed and 1 in bit 0        SLVERR (ENABLED is read-only); nothing
+                                                       changes (SAT and FRAME_ERR are not
+                                                       cleared either)
 RATE write while CTRL.ENABLE = 1                       SLVERR; RATE unchanged (any WSTRB)
 RATE write with a merged value below 2 or above RMAX   SLVERR; RATE unchanged
 SHIFT write with a merged value above BREG - 1         SLVERR; SHIFT unchanged
-AW before W, W before AW, or both in one cycle         all accepted; one write outstanding;
-                                                       BVALID held until BREADY
-AR                                                     one read outstanding; RVALID held until
-                                                       RREADY; reads never fail on a mapped offset
+AW before W, W before AW, or both in one cycle         all accepted; at most two writes in
+                                                       flight, answered in order; BVALID held
+                                                       until BREADY
+AR                                                     at most two reads in flight; RVALID held
+                                                       until RREADY; reads never fail on a
+                                                       mapped offset
 =====================================================  =========================================
 
 Pipeline

@@ -142,9 +142,9 @@ RTL measurements.
 =======================  ==============  ==============  ==============
 set (N = 32, defaults)   predicted (dB)  model (dB)      S
 =======================  ==============  ==============  ==============
-firwin lowpass           42.10           42.30           0.226
-firwin bandpass          42.06           42.11           0.154
-remez lowpass            42.13           42.24           0.476
+firwin lowpass           42.07           42.30           0.226
+firwin bandpass          42.04           42.11           0.154
+remez lowpass            42.11           42.24           0.476
 =======================  ==============  ==============  ==============
 
 Choosing L from the sample rate

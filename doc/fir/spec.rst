@@ -193,8 +193,8 @@ offset     name          access  reset        fields
 =========  ============  ======  ===========  =================================
 
 * BUSY is set from the write that starts a commit until the swap or the
-  rejection; a read of STATUS in the cycle after that write's response
-  already sees BUSY = 1.
+  rejection; a read of STATUS strobed in the cycle after that write executes
+  (BVALID rises) already sees BUSY = 1.
 * REJECTED holds the result of the last completed check: set when a set is
   rejected, cleared when an accepted set swaps in. It keeps its value while
   a new check runs.
@@ -432,11 +432,12 @@ issues) on or after the swap edge. A scoreboard can bound the switch point
 s (the index of the first output with the new set) from port events:
 
 * let c_w be the number of samples accepted on s_axis up to and including
-  the edge of the B handshake of the COMMIT write; at most two of them (the
-  input buffer) can still wait for admission, so s >= c_w - 2;
+  the edge at which BVALID rises for the COMMIT write; at most two of them
+  (the input buffer) can still wait for admission, so s >= c_w - 2;
 * let c_r be the number of samples accepted before the edge of the AR
-  handshake of the first STATUS read that returns BUSY = 0; all later
-  samples are admitted after the swap, so s <= c_r.
+  handshake of the first STATUS read whose AR handshake is later than that
+  BVALID edge and that returns BUSY = 0; all later samples are admitted
+  after the swap, so s <= c_r.
 
 While m_axis is stalled with a full pipeline ``advance`` stays low, so the
 swap waits and BUSY stays set until the stall ends.

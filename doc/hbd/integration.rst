@@ -547,8 +547,10 @@ Clock, timing, area and power
 The block has one clock, ``aclk``, and no clock-domain crossing: the three
 interfaces must be synchronous to it. Each pipeline stage holds at most one
 multiply or two BACC-wide adds, for 300 MHz on ASAP7 at the slow corner;
-the layout settings are in ``flow/hbd/``. This guide quotes no synthesis or
-layout figures: none were run for it.
+the layout settings are in ``flow/hbd/``. The floorplan was run
+(``make floorplan BLOCK=hbd``: synthesis and floorplan only, setup at the slow
+corner); its figures stand in the README, section "Companion blocks: measured
+figures", not in this guide. Placement, routing and hold were not run.
 
 Area grows with L (one (BIN+1) x BCOEFF multiplier and one BACC-bit
 accumulator per lane, plus the adder tree over L+1 sums) and with the flop
