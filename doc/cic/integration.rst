@@ -231,9 +231,9 @@ Run-time sequence
 Synthesis and timing
 ====================
 
-Measured with the stock OpenROAD flow on ASAP7 (``flow/cic/config.mk``; the
-widest set through ``flow/cic/widest.mk``, which passes the parameters by
-the flow's ``VERILOG_TOP_PARAMS``), synthesis and floorplan only, 300 MHz,
+Measured by ``make floorplan BLOCK=cic`` with the stock OpenROAD flow on
+ASAP7 (``flow/cic/config.mk``; the widest set's parameters reach it by the
+flow's ``VERILOG_TOP_PARAMS``), synthesis and floorplan only, 300 MHz,
 with the 40 % input and output budgets of ``constraint.sdc``. Placement,
 routing and the fast corner's hold were not run.
 
@@ -244,14 +244,14 @@ ORDER, RMAX, D, BIN, BOUT, NCH              5, 64, 1,       6, 4096, 2,
                                             4, 24, 1        16, 32, 8
 BREG                                        34              94
 worst setup slack, slow corner (WC)         +1575 ps        +1575 ps
-worst register-to-register slack, WC        +2402 ps        +1841 ps
+worst register-to-register slack, WC        +2388 ps        +1820 ps
 its path                                    SHIFT to the    channel index,
                                             rounding add    8:1 multiplexer,
                                                             94-bit add, state
-                                                            word (1.37 ns)
-standard cells                              7,200           99,600
-cell area                                   994 um^2        13,250 um^2
-flops                                       --              15,940
+                                                            word (1.39 ns)
+standard cells                              7,746           102,715
+cell area                                   1,016 um^2      13,344 um^2
+flops                                       1,044           15,941
 ==========================================  ==============  ==============
 
 The worst path at both sets is an AXI4-Lite input into the shared slave's
@@ -259,5 +259,7 @@ register-port flops, under the 40 % input budget. The widest datapath path,
 the integrator loop at NCH = 8 (multiplexer and 94-bit add), fits one
 3.33 ns cycle with more than half of it to spare; at NCH = 1 the loop is the
 same add without the multiplexer. The integrator add therefore needs no
-split. At the widest set flops are 43 % of the
-area: every per-channel word is a flop with a load enable and a clear.
+split. At the widest set flops are 44 % of the area: every per-channel word
+is a flop with a load enable and a clear. The register-to-register slack,
+the flop count and the flops' share were read with OpenSTA from the same
+floorplan database as ``make floorplan BLOCK=cic``.

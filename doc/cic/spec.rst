@@ -196,7 +196,7 @@ becomes 3); the rounding add is BREG+1 bits wide and cannot wrap. ``sat``
 clamps to [-2^(BOUT-1), 2^(BOUT-1)-1]; a clamped word sets STATUS.SAT one
 edge after the word is shifted and saturated, also while a stall holds the
 word (for the channel-0 word, edge a+6+2*ORDER of the table in `Latency`_,
-the edge that moves it into the output buffer).
+with m_axis ready the edge that moves it into the output buffer).
 
 Worked numbers at the defaults (ORDER = 5, R = RMAX = 64, D = 1, BIN = 4,
 BREG = 34, BOUT = 24, SHIFT = 10): a full-scale DC input of -8 settles at
@@ -317,8 +317,8 @@ offset     name      access      reset        fields
 * Timing (``dsp_axil_slave`` with OUTSTANDING = 2): with the slave idle, a
   write executes on the edge after AW and W are both held, and BVALID rises
   on that edge; the AR handshake edge registers the address, and RDATA and
-  RVALID load on the next edge. A read in the same cycle as a write's execution sees the old
-  value.
+  RVALID load on the next edge. A read in the same cycle as a write's
+  execution sees the old value.
 
 Partial writes: the new image of a register is its old image with the
 strobed bytes replaced. The checks apply to the merged image. WSTRB = 0 on
@@ -543,8 +543,8 @@ checker (bound to)       properties
 =======================  ==============================================================
 dsp_axis_chk             VALID held until the handshake; DATA stable while VALID and
 (s_axis, m_axis)         not READY; no X out of reset
-dsp_axil_chk             AXI4-Lite channel rules, one write and one read outstanding,
-(cic_regs)               legal responses
+dsp_axil_chk             AXI4-Lite channel rules, at most two writes and two reads in
+(cic_regs)               flight, legal responses
 cic_regs_chk             RATE changes only while ENABLE = 0 and stays in 2..RMAX; SHIFT
                          stays in 0..BREG-1; sticky bits set only by their event, cleared
                          only by a write

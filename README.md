@@ -144,7 +144,7 @@ one write and one read outstanding, as before: its register timing did not chang
 | ogc | floorplan, WC setup slack at 300 MHz | not negative | +1586 ps at the defaults (8,658 cells, 1,043 um2), +1580 ps at NCH = 8 BIN = 24 BGAIN = 24 BOUT = 32 (18,367 cells, 2,243 um2) | `make floorplan BLOCK=ogc` |
 | cic | throughput, full load | one input sample per cycle | one per cycle at R = 2, a middle R and RMAX at every top-level set | `make test` (tests/cic/top) |
 | cic | latency | constant | 2*ORDER + 6 edges from the last sample of a decimating frame | `make test` (tests/cic/top) |
-| cic | floorplan, WC setup slack at 300 MHz | not negative | +1575 ps at the defaults (7,633 cells, 1,007 um2), +1575 ps at ORDER = 6 RMAX = 4096 D = 2 BIN = 16 NCH = 8 BOUT = 32, BREG = 94 (102,781 cells, 13,343 um2) | `make floorplan BLOCK=cic` |
+| cic | floorplan, WC setup slack at 300 MHz | not negative | +1575 ps at the defaults (7,746 cells, 1,016 um2), +1575 ps at ORDER = 6 RMAX = 4096 D = 2 BIN = 16 NCH = 8 BOUT = 32, BREG = 94 (102,715 cells, 13,344 um2) | `make floorplan BLOCK=cic` |
 | bq | cycles per output, full load | 5 * ceil(SECTIONS/L) | 5 * ceil(SECTIONS/L) at every SECTIONS measured at the five top-level sets, SECTIONS = 1 included | `make test` (tests/bq/top) |
 | bq | error power against sosfilt, butter, cheby1 and ellip | within the test plan's tolerance | within 0.15 dB of the prediction at every top-level set | `make test` (tests/bq/top) |
 | lat | cycles per output, full load | ceil(M/E) | one output per ceil(M/E) cycles on average (outputs leave in pairs unless samples arrive exactly ceil(M/E) apart) at the five top-level sets | `make test` (tests/lat/top) |
