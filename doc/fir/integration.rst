@@ -210,9 +210,21 @@ from a flop and no input reaches an output combinationally, so the core can
 sit behind or in front of registered interconnect without a loop.
 
 The layout set-up (``flow/fir/constraint.sdc``, run by ``make pnr``) assumes
-at 300 MHz: 40 % of the cycle as input delay on every input and as output
-delay on every output, 100 ps setup and 20 ps hold clock uncertainty, inputs
-driven by a ``BUFx2_ASAP7_75t_R`` and 4 fF on every output. An integrator
-whose interconnect needs more of the cycle changes these figures there and
-reruns ``make pnr``; the worst path at the defaults runs from a flop to an
-output port, with more than 1.4 ns to spare at the slow corner.
+at 300 MHz: at most 40 % of the cycle as input delay on every input and as
+output delay on every output, and at least zero, 100 ps setup and 20 ps hold
+clock uncertainty, inputs driven by a ``BUFx2_ASAP7_75t_R`` and 4 fF on
+every output. The zero minimum stands for a neighbouring flop whose
+clock-to-output, wire and hold requirement are nothing, so the hold checks
+time every port path as laid out; it ignores the neighbour's own clock-tree
+delay, and is pessimistic by that much. It costs hold buffers on the short
+input paths (a handshake input reaches its flop through one or two gates,
+while the clock reaches the flop through the tree). An integrator whose
+interconnect needs more of the cycle, or who knows a larger minimum, changes
+these figures there and reruns ``make pnr``.
+
+At the defaults (``make pnr``) the worst setup path runs from an AXI4-Lite
+input through its hold buffers into the slave's holding registers, with
+1.1 ns to spare at the slow corner. The worst hold slack of the port paths
+is +22 ps at the fast corner and +100 ps at the slow one, from
+``m_axis_tready`` into the output buffer; into the outputs it is +132 ps and
++267 ps.

@@ -39,6 +39,14 @@ foreach corner $$::env(CORNERS) {
     set slack [sta::worst_slack $$min_max -corner $$corner]
     verdict "$$corner $$check worst slack (ps)" [expr {[string is double -strict $$slack] && $$slack >= 0}] $$slack
   }
+  # The port paths on their own: the hold figure of the interface, which the worst slack above
+  # may hide behind an internal path.
+  foreach {side ports} [list from [all_inputs -no_clocks] to [all_outputs]] {
+    set worst [lindex [find_timing_paths -path_delay min -corner $$corner -$$side $$ports -sort_by_slack] 0]
+    set slack [get_property $$worst slack]
+    verdict "$$corner hold worst slack $$side ports (ps)" [expr {[string is double -strict $$slack] && $$slack >= 0}] $$slack
+    report_checks -path_delay min -corner $$corner -$$side $$ports -fields {fanout}
+  }
   report_checks -path_delay max -corner $$corner -group_path_count 3 -fields {fanout}
   report_checks -path_delay min -corner $$corner -fields {fanout}
 }

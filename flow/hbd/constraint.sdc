@@ -21,8 +21,13 @@ set io_delay [expr {$clk_period * $io_budget}]
 # asynchronously but release on the clock, so everything else sees a synchronous reset.
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay $io_delay -clock aclk $data_inputs
-set_output_delay $io_delay -clock aclk [all_outputs]
+# The budget is the latest a port may settle; the earliest is the clock edge itself. A
+# neighbouring flop's clock-to-output, wire and hold requirement are taken as zero, so the hold
+# checks time every port path as it is laid out and hold repair buffers the short ones.
+set_input_delay -max $io_delay -clock aclk $data_inputs
+set_input_delay -min 0 -clock aclk $data_inputs
+set_output_delay -max $io_delay -clock aclk [all_outputs]
+set_output_delay -min 0 -clock aclk [all_outputs]
 
 # A neighbouring block drives each input through a small buffer and each output drives about
 # four gate inputs plus a short wire.

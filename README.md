@@ -83,11 +83,13 @@ Every target takes the blocks in turn (`fir ogc cic bq lat hbd` and the shared c
   synthesises each block at its flow sets (`BLK_FLOW_SETS`) and floorplans it on ASAP7 in
   `build/flow/BLK/<set>`; `flow/common/floorplan_check.tcl` then fails on negative setup slack at
   the slow (WC) corner over every path to a register's data pin or an output port, at 300 MHz
-  with 40 % of the cycle as input and output delay. The unbuffered reset tree's recovery checks
+  with 40 % of the cycle as the largest input and output delay (`flow/BLK/constraint.sdc`; the
+  smallest is zero, which only hold checks read). The unbuffered reset tree's recovery checks
   are left to the layout.
 - `make pnr` (outside the per-landing CI; needs `FLOW_HOME`): for the FIR core, the stock flow
   through detailed route in `build/pnr/fir`, then fails unless every net is routed, the router
-  reports no DRC violation and setup and hold slack are non-negative at the WC and BC corners;
+  reports no DRC violation and setup and hold slack are non-negative at the WC and BC corners,
+  over all paths and over the port paths alone (every port's minimum delay is zero);
   last, the synthesised netlist runs on Icarus with the platform's RVT cell models
   (`make gate-sim`): a reset from X with every control output known and the readies rising on the
   third edge, and one program-and-stream test bit-exact against the model.
@@ -132,7 +134,7 @@ one write and one read outstanding, as before: its register timing did not chang
 | RTL line and branch coverage | 90 % | rtl/fir: 43/43 lines, 60/60 branches; rtl/common (from every block's simulations, six cells): 31/31 lines, 80/80 branches (100 %); no exclusion | `make coverage` |
 | formal proofs | every task PASS | 24 of 24 tasks PASS (the shared skid buffer and AXI4-Lite slave; the FIR commit check, on `dsp_commit_check` at the FIR's settings, and the register file at N = 32 and at small N; the stream control), each property also a concurrent assertion run in simulation | `make formal` |
 | mutants | every mutant killed, at most two waived | 29 killed, 1 waived (M05: the AR address register loads on ARVALID, functionally equivalent); eighteen of the drawn lines now sit in the shared cells they moved to, each fault unchanged | `make mutants` |
-| layout at 300 MHz on ASAP7, defaults | no negative slack at WC and BC, routed, no DRC | worst setup slack +1435 ps (WC) and +1675 ps (BC), worst hold slack +43.3 ps (WC) and +8.3 ps (BC), every net routed, 0 DRC violations; 13,905 cells after synthesis, 1,832 um2 placed | `make pnr BLOCK=fir` |
+| layout at 300 MHz on ASAP7, defaults | no negative setup or hold slack at WC and BC with delays on all ports, routed, no DRC | worst setup slack +1118 ps (WC) and +1568 ps (BC); worst hold slack +40.6 ps (WC) and +6.0 ps (BC), of the port paths +100.0 ps (WC) and +22.1 ps (BC) from the inputs and +267.2 ps (WC) and +132.1 ps (BC) to the outputs, with a zero minimum delay on every port; every net routed, 0 DRC violations; 13,905 cells after synthesis, 1,884 um2 placed | `make pnr BLOCK=fir` |
 | synthesised netlist from X in Icarus | every control output known through reset; one top-level test bit-exact | both pass (2 of 2): readies rise on the third edge, the stream matches the model | `make gate-sim` (part of `make pnr`) |
 
 ## Companion blocks: measured figures
@@ -166,7 +168,8 @@ Every feature not yet built, failing test, missed target and known weakness, one
 
 - `ogc`, `cic`, `bq`, `lat`, `hbd`: mutants, the layout and the gate-level checks are not yet set
   up; `make mutants` and `pnr` skip these blocks for that reason (their `BLK_SIGNOFF` in
-  `rtl/BLK/BLK.mk` names coverage and formal only). Their proofs cover the control units named
+  `rtl/BLK/BLK.mk` names coverage and formal only), so the hold of their port paths, constrained
+  with a zero minimum delay, is not yet timed. Their proofs cover the control units named
   in each `doc/BLK/formal.rst`, not the datapath units, and at small parameter sets: the widest
   sets of `cic` (RMAX = 4096) and `lat` (M = 32) did not close within the time budget and are
   not proved.
@@ -214,6 +217,10 @@ Every feature not yet built, failing test, missed target and known weakness, one
   and on `hbd_sample_buf_chk`'s oldest-sample property, and on the bit-exact top-level tests.
 - `hbd`: the read multiplexers of `hbd_sample_buf` return zero for an address at or past the
   last slot, which the checkers show never occurs; the guard costs a compare per read port.
+- `bq` specification ("Register map", "Commit and swap"): the BUSY bullet says "in the cycle
+  after that write's response" without naming the read's strobe cycle or BVALID, and the c_r
+  bound counts the first STATUS read with BUSY = 0 without requiring its AR handshake to come
+  after the COMMIT executes; the FIR and half-band specifications give both exactly.
 - `cic`: the per-channel integrator and comb state is addressed by the registered channel index
   instead of rotating through the stage (a decision, specification "Channels and frames"): an
   early TLAST restarts the channel count with no dead cycle, and only one state word per stage
