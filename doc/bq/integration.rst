@@ -273,15 +273,17 @@ Area
 
 Area grows with L: each engine has two BDATA x ceil(BCOEFF/2) multipliers,
 a BACC+1-bit accumulator, the round stage and its own history, and the
-active bank is L * ceil(NSEC/L) * 5 * BCOEFF flop bits. Synthesis figures of
-the stock ASAP7 flow (slow corner, timing at floorplan, before placement):
+active bank is L * ceil(NSEC/L) * 5 * BCOEFF flop bits. Figures of
+``make floorplan BLOCK=bq`` on the stock ASAP7 flow: cells and area after
+synthesis, and the register-to-register setup slack at the slow corner, read
+with OpenSTA from the same run's floorplan database (before placement):
 
 ===================================  ======  =========  =====================
 parameter set                        cells   area       worst setup slack,
                                              (um^2)     register paths (ps)
 ===================================  ======  =========  =====================
-defaults (NSEC 4, L 1, 16/18/24/48)  13,179  1,714      +1,869
-NSEC 8, L 8, 24/24/32/64/32          83,784  10,504     +1,407
+defaults (NSEC 4, L 1, 16/18/24/48)  13,537  1,753      +1,963
+NSEC 8, L 8, 24/24/32/64/32          84,747  10,600     +1,495
 ===================================  ======  =========  =====================
 
 The smallest L that meets the sample rate is the cheapest block. With s_axis

@@ -154,7 +154,7 @@ one write and one read outstanding, as before: its register timing did not chang
 | lat | error power against lfilter with the step-up taps | within 1 dB of the prediction | within 0.4 dB | `make test` (tests/lat/top) |
 | lat | floorplan, WC setup slack at 300 MHz | not negative | +1603 ps at the defaults (8,719 cells, 1,072 um2), +1257 ps at M = E = 32 BIN = 24 BK = 24 GUARD = 8 BOUT = 32 (386,709 cells, 45,145 um2), +1301 ps at the same widths with E = 1 (29,947 cells, 3,707 um2) | `make floorplan BLOCK=lat` |
 | bq | latency | constant | 5 * SECTIONS + 8 | `make test` (tests/bq/top) |
-| bq | floorplan, WC setup slack at 300 MHz | not negative | +1586 ps at the defaults (14,996 cells, 1,783 um2), +1408 ps at NSEC = L = 8 BIN = 24 BCOEFF = 24 BDATA = 32 BACC = 64 BOUT = 32 (90,253 cells, 10,746 um2) | `make floorplan BLOCK=bq` |
+| bq | floorplan, WC setup slack at 300 MHz | not negative | +1586 ps at the defaults (15,359 cells, 1,822 um2), +1495 ps at NSEC = L = 8 BIN = 24 BCOEFF = 24 BDATA = 32 BACC = 64 BOUT = 32 (91,223 cells, 10,842 um2) | `make floorplan BLOCK=bq` |
 | hbd | cycles per output, full load | max(2, P) | 2 at the defaults (one input sample per cycle), 3 at NT = 19 L = 2, 6 at L = 1, 2 at P = 1 (NT = 23 L = 6) and at NT = 27 L = 4 | `make test` (tests/hbd/top) |
 | hbd | latency | constant, P + 6 + T | 9 at the defaults, 10 at NT = 19 L = 2, 13 at L = 1, 9 at P = 1, 10 at NT = 27 L = 4 | `make test` (tests/hbd/top) |
 | hbd | SQNR against lfilter then decimation by two, three remez half-band designs | within 1 dB of the reference document's expression | within 0.41 dB at every top-level set | `make test` (tests/hbd/top, tests/hbd/model) |
