@@ -225,7 +225,7 @@ these figures there and reruns ``make pnr``.
 At the defaults (``make pnr``) hold repair inserts 707 buffers, at 124
 endpoints, and the worst setup path runs from an AXI4-Lite input through
 its hold buffers into the slave's holding registers, with 1.1 ns to spare at
-the slow corner. The worst hold slack of the port paths
-is +22 ps at the fast corner and +100 ps at the slow one, from
-``m_axis_tready`` into the output buffer; into the outputs it is +132 ps and
-+267 ps.
+the slow corner. The worst hold slack of the port paths is +22 ps at the
+fast corner and +100 ps at the slow one, from ``m_axis_tready`` into the
+output buffer; into the outputs it is +132 ps at the fast corner and
++267 ps at the slow one.
