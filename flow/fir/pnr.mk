@@ -28,6 +28,9 @@ proc verdict {name ok value} {
   if {!$$ok} {incr ::failures}
   puts "pnr check: $$name $$value [expr {$$ok ? {ok} : {FAIL}}]"
 }
+proc slack_verdict {name slack} {
+  verdict "$$name (ps)" [expr {[string is double -strict $$slack] && $$slack >= 0}] $$slack
+}
 set routed [design_is_routed]
 verdict "all nets routed" $$routed $$routed
 set metrics_file [open $$::env(LOG_DIR)/5_2_route.json]
@@ -36,15 +39,13 @@ close $$metrics_file
 verdict "router DRC violations" [expr {$$drc == 0}] $$drc
 foreach corner $$::env(CORNERS) {
   foreach {check min_max} {setup -max hold -min} {
-    set slack [sta::worst_slack $$min_max -corner $$corner]
-    verdict "$$corner $$check worst slack (ps)" [expr {[string is double -strict $$slack] && $$slack >= 0}] $$slack
+    slack_verdict "$$corner $$check worst slack" [sta::worst_slack $$min_max -corner $$corner]
   }
   # The port paths on their own: the hold figure of the interface, which the worst slack above
   # may hide behind an internal path.
   foreach {side ports} [list from [all_inputs -no_clocks] to [all_outputs]] {
     set worst [lindex [find_timing_paths -path_delay min -corner $$corner -$$side $$ports -sort_by_slack] 0]
-    set slack [get_property $$worst slack]
-    verdict "$$corner hold worst slack $$side ports (ps)" [expr {[string is double -strict $$slack] && $$slack >= 0}] $$slack
+    slack_verdict "$$corner hold worst slack $$side ports" [get_property $$worst slack]
     report_checks -path_delay min -corner $$corner -$$side $$ports -fields {fanout}
   }
   report_checks -path_delay max -corner $$corner -group_path_count 3 -fields {fanout}
