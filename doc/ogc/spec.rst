@@ -179,7 +179,7 @@ x          OFFSET     GAIN      p             y          note
 3          0          32768     98304         2          1.5 LSB rounds up
 -3         0          32768     -98304        -1         -1.5 LSB rounds to -1
 -32768     0          -131072   2^32          32767      gain -2: SAT
-32767      0          131071    4294868097    32767      just below 2: SAT
+32767      0          131071    4294803457    32767      just below 2: SAT
 -32768     65535      131071    --            -32768     SAT, r = -196605
 32767      0          65536     --            511        BOUT = 10, bypass or
                                                          unity: SAT, r = 512
@@ -255,11 +255,15 @@ offset      name            access     reset        fields
 * CAL_DONE: set when a calibration posts its results; cleared by writing 1
   to it, and by an accepted CAL_START write.
 * FRAME_ERR, SAT[c]: sticky, set by the events in `Channels and framing`_ and
-  `Arithmetic`_, cleared by writing 1. An event in the same cycle as the
-  clearing write wins: the bit stays set.
+  `Arithmetic`_, cleared by writing 1. FRAME_ERR is set on the edge that
+  admits the offending beat, SAT[c] on the edge that loads the clamped result
+  into _s3, once: a stall that then holds the result there does not set it
+  again. An event in the same cycle as the clearing write wins: the bit stays
+  set.
 * A write to STATUS is always OKAY; bit 0 and the unused bits ignore it.
-* CTRL.BYPASS written here is taken into use at the next frame boundary
-  edge (and at every later one); CTRL reads back the written value.
+* CTRL.BYPASS written here is taken into use at the first frame boundary
+  edge after the edge that executes the write (and at every later one); CTRL
+  reads back the written value.
 * CAL_START is a request: a write with bit 1 set starts a calibration with
   the CAL_LOG2 of the same write (the merged field, see partial writes).
 * OFFSET and GAIN take bits BIN:0 and BGAIN-1:0 of the data; the bits above
