@@ -187,9 +187,13 @@ Worked numbers at the defaults (BIN = BK = BOUT = 16, GUARD = 3, W = 19):
 * x = -32768 (-1.0) enters as the 19-bit word -32768; k = -32768 (-1.0);
   k * x = 2^30, rnd gives 2^15 = 32768 (+1.0); f_1 = x + rnd(k * g_0(n-1))
   with g_0(n-1) = x(n-1);
-* with k = -1 on every stage and a full-scale negative step, abs(f) grows by
-  up to a factor of two per stage until it reaches 2^18 - 1 (+8.0) and
-  saturates; the output then saturates to 32767;
+* with k = -1 on every stage and a full-scale negative step (x = -32768
+  from the first sample on, n = 0, 1, ...), f_8(n) without saturation
+  would be -C(7, n) (binomial coefficient) times 1.0: -1, -7, -21, -35,
+  -35, -21, -7, -1, then 0. From the third to the sixth sample f reaches
+  -2^18 (-8.0) and saturates, so f_8 is -32768, -229376, -262144 (four
+  samples), -229376, -32768, then 0; y is -32768 for the first eight
+  outputs (saturated for the second to the seventh), then 0;
 * k = 16384 (0.5) times f = 3 gives 49152, plus 2^14 is 65536, shifted by
   15: 2 (1.5 rounds up); times f = -3 gives -1 (-1.5 rounds up).
 
@@ -347,19 +351,21 @@ issues stage e+1 of the sample admitted 2e+1 cycles earlier.
 Equalization and full load
 --------------------------
 
-A sample is admitted in the cycle it reaches the head of the input buffer,
-or in the next one when engine 0 is busy (x1 and x3 above). If samples are
-accepted at least S cycles apart, one cycle of waiting is the most there is
-(samples of one cycle parity are admitted at least 2S cycles apart, and of
-the two parities one is always free within one cycle). ``lat_out`` evens
-this out: a sample that was admitted without waiting passes through one
-extra register before the output buffer, a sample that waited skips it.
-Every output therefore leaves 2M + 5 edges after its sample was accepted,
-whatever the arrival pattern, as long as samples arrive at least S cycles
-apart and m_axis is ready; and at exactly one every S cycles, one output
-leaves every S cycles. The two paths never collide: a sample that skips the
-extra register waited, so it was admitted at least two cycles after the
-one ahead of it.
+A sample is admitted in the first advancing cycle that finds it at the
+head of the input buffer, or in the next advancing cycle when engine 0 is
+busy (x1 and x3 above). A sample waited if an advancing cycle found it at
+the head and did not admit it; cycles without advance do not count. If
+samples are accepted at least S cycles apart, one cycle of waiting is the
+most there is (samples of one cycle parity are admitted at least 2S cycles
+apart, and of the two parities one is always free within one cycle).
+``lat_out`` evens this out: a sample that was admitted without waiting
+passes through one extra register before the output buffer, a sample that
+waited skips it. Every output therefore leaves 2M + 5 edges after its
+sample was accepted, whatever the arrival pattern, as long as samples
+arrive at least S cycles apart and m_axis is ready; and at exactly one
+every S cycles, one output leaves every S cycles. The two paths never
+collide: a sample that skips the extra register waited, so it was admitted
+at least two cycles after the one ahead of it.
 
 At full load with s_axis_tvalid held high, engine 0 admits two samples on
 consecutive cycles (opposite parities) and the next pair 2S cycles after
@@ -382,11 +388,14 @@ issue and     operand select (x / own result /       products (top W+1 bits and 
 multiply      previous engine's result), state and   bit), f and g(n-1) operands: on an
               k read by the registered stage index,  issue; state register of the stage:
               two W x BK products                    on its issue
-add           f + q + round bit and g(n-1) + q +     f, g results and the saturation        _s2
-              round bit, saturate both to W          pulse: on advance with a multiply
-                                                     stage behind them
+add           f + q + round bit and g(n-1) + q +     f, g results: on advance with a        _s2
+              round bit, saturate both to W          multiply stage behind them; pulse
+                                                     eng_sat_s2: on every edge, high one
+                                                     cycle per saturating add
 output round  f_M to BOUT: shift or round, saturate  out_y_s3: on a final result (the last  _s3
-                                                     stage of the last engine)
+                                                     stage of the last engine); pulse
+                                                     out_sat_s3: on every edge, high one
+                                                     cycle per output saturation
 equalize      one register for a sample that was     out_y_s4: on a sample from _s3 that    _s4
               admitted without waiting               did not wait
 output        2-entry m_axis buffer (dsp_skid_buf)   entry data: on a push                  --
@@ -431,16 +440,18 @@ Flow control
    advance = !(lat_out has a result to push && output buffer full)
 
 When ``advance`` is high every stage moves on; when it is low every
-register of the schedule and of the datapath holds: the control registers
-of every engine, the admission register, the products, the results, the
-state registers, the output registers and the swap wave of the coefficient
-bank. The schedule counts advancing cycles only, so a freeze in the middle
-of a wavefront resumes exactly: the issue that was due issues when
-``advance`` returns, and every operand it needs is still in its register.
-The input buffer keeps accepting samples while the engines are frozen
-until both its entries are full, then drops ``s_axis_tready``: m_axis
-backpressure stalls s_axis and no sample is dropped or duplicated. Outputs
-leave strictly in input order.
+register of the schedule and of the datapath holds except the saturation
+pulses: the control registers of every engine, the admission register, the
+products, the results, the state registers, the output registers and the
+swap wave of the coefficient bank. ``eng_sat_s2`` and ``out_sat_s3`` load
+on every edge and load low at the end of a cycle without advance. The
+schedule counts advancing cycles only, so a freeze in the middle of a
+wavefront resumes exactly: the issue that was due issues when ``advance``
+returns, and every operand it needs is still in its register. The input
+buffer keeps accepting samples while the engines are frozen until both its
+entries are full, then drops ``s_axis_tready``: m_axis backpressure stalls
+s_axis and no sample is dropped or duplicated. Outputs leave strictly in
+input order.
 
 Register map
 ============
@@ -466,9 +477,10 @@ m = 1..M                                       reads sign-extended to 32 bits
   Without stalls BUSY reads 1 for 2M cycles.
 * SAT: the add (or output rounding) that saturates loads a pulse register
   (``eng_sat_s2``, ``out_sat_s3``) on the edge that ends it, and the
-  sticky bit loads on the next edge. It stays set until a STATUS write
-  with byte 0 strobed and bit 2 set clears it. A pulse in the same cycle as
-  the clearing write wins: SAT stays 1.
+  sticky bit loads on the next edge. A pulse is high for one cycle, once
+  per saturating add or output rounding, stall or not. SAT stays set until
+  a STATUS write with byte 0 strobed and bit 2 set clears it. A pulse in
+  the same cycle as the clearing write wins: SAT stays 1.
 * Unused bits read as 0 and are ignored on write.
 * Timing (dsp_axil_slave): an AW+W handshake (or the later of the two) at
   edge t strobes the write in cycle t; the write takes effect at edge t+1,
