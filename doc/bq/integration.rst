@@ -198,25 +198,51 @@ In the example the noise gains are 30.1, 48.0, 69.0 and 39.6 (sum 186.7, 22.7
 dB, 3.8 bits): the section rounding costs about four bits against a rounding
 at the output alone, and BDATA = BOUT + 4 makes the two equal. Predicted
 figures for a sine of amplitude 0.5 in the passband (P_signal = 0.125),
-BIN = BOUT = 16, and the bit-true measurement against ``sosfilt`` run with
-the same quantized coefficients and input (20,000 samples, so the input term
-is not in the measured figure):
+BIN = BOUT = 16; at BDATA = BOUT the output is not rounded (D = 0). Measured
+figures come from the bit-true model of ``tests/bq/model``, which the
+top-level tests hold bit-exact to the RTL; no make target runs this
+measurement. The run: the rows of the worked example, SHIFT = 16, BACC =
+BDATA + 20; input x(n) = round(2^15 * 0.5 * sin(pi f n)), n = 0 .. 19,999,
+with the tone f a fraction of Nyquist; reference ``sosfilt`` of the same
+integer input with the same quantized coefficients, so the input term is not
+in the measured figure; SQNR = 0.125 over the mean square of the output
+error, counted from sample 1000 on (the impulse response stays below 10^-6
+of its peak from sample 914):
 
-==========  ============  ===========  ===========  ==============  ==============
-BDATA       section term  output term  input term   predicted SQNR  measured SQNR
-            (dB)          (dB)         (dB)         without input   (bit-true, dB)
-                                                    (dB)
-==========  ============  ===========  ===========  ==============  ==============
-16          -78.4         -101.1       -107.3       69.3            73.3
-20          -102.5        -101.1       -107.3       89.7            90.3
-24          -126.6        -101.1       -107.3       92.1            90.8
-==========  ============  ===========  ===========  ==============  ==============
+======  ============  ===========  ==========  =============  ========  ========  ========
+BDATA   section term  output term  input term  predicted      measured  measured  measured
+        (dB)          (dB)         (dB)        SQNR without   f = 0.05  f = 0.13  f = 0.21
+                                               input (dB)     (dB)      (dB)      (dB)
+======  ============  ===========  ==========  =============  ========  ========  ========
+16      -78.4         none, D = 0  -107.3      69.4           64.5      68.3      68.8
+20      -102.5        -101.1       -107.3      89.7           85.8      88.2      89.2
+24      -126.6        -101.1       -107.3      92.1           91.7      92.2      92.4
+======  ============  ===========  ==========  =============  ========  ========  ========
 
-With BDATA = BOUT the section rounding dominates by 23 dB; four bits more
-bring it level with the output rounding and eight bits (the default 24)
-make the output word the only limit. The rule in the dependency table,
-BDATA >= BOUT + ceil(log2(sum G_s) / 2) + 1, gives 16 + 4 + 1 = 21 bits here.
-Higher-Q designs have larger noise gains: compute them for the actual rows.
+With BDATA = BOUT the section term is the whole error, 23 dB above the
+output term of the wider rows; four bits more bring it level with the output
+rounding and eight bits (the default 24) make the output word the only limit.
+The rule in the dependency table, BDATA >= BOUT + ceil(log2(sum G_s) / 2) +
+1, gives 16 + 4 + 1 = 21 bits here. Higher-Q designs have larger noise gains:
+compute them for the actual rows.
+
+The prediction takes every rounding error as white. A tone of short period
+breaks that: the cascade settles into a state that repeats with the tone,
+and the rounding errors put their power on the tone's harmonics, weighted by
+the noise transfer there instead of by its average. At f = 0.05 (period 40
+samples) the fifth harmonic falls on the last section's poles (0.251 of
+Nyquist), where 1 / A_3 gains 34.8 dB against its average G_3 of 16.0 dB;
+that line carries 80 % of the section noise at the output at BDATA = 16 and
+93 % at 20. The tones therefore lie 0.5 to 4.9 dB under the prediction where
+the section term counts (BDATA 16 and 20) and within 0.4 dB of it at 24,
+where the output round dominates. Over f = 0.01 .. 0.24 in steps of 0.01 the
+figures span 64.5 .. 74.0, 85.8 .. 92.5 and 90.0 .. 93.5 dB at BDATA = 16,
+20 and 24 (the low end at 24, f = 0.10, is the output round's own error,
+2.0 dB above q_o^2 / 12). A tone that does not repeat within the run (f =
+0.1111) measures 69.6, 89.7 and 92.1 dB, and the uniform random input of the
+top-level float-reference test (butter, cheby1 and ellip designs, ``make
+test``) holds the error power within 0.15 dB of the prediction at every
+top-level parameter set.
 
 Zero input decays to zero unless a rounding limit cycle persists: with
 rounding half up in direct form I a high-Q section can keep a small
@@ -309,8 +335,10 @@ for a half-scale tone.
    63867); the last section is 1669 LSBs inside the triangle, and the check
    accepts the set.
 5. Noise gains sum to 186.7; 88 dB asks for the section term below about
-   -100 dB: BDATA = 20 would do (89.7 dB predicted, 90.3 measured); take 24
-   for margin against higher-Q sets (92.1 predicted, 90.8 measured).
+   -100 dB. BDATA = 20 predicts 89.7 dB but measures 85.8 dB on the tone at
+   0.05 of Nyquist (88.2 and 89.2 at 0.13 and 0.21): not enough. Take 24
+   (92.1 predicted; 91.7, 92.2 and 92.4 measured, at worst 90.0 over the
+   tone sweep), which also leaves margin for higher-Q sets.
 6. BACC = 24 + 18 + 2 = 44 (the default 48 also works, with four idle bits).
 7. SHIFT[s] = 16 for every section (the reset value).
 8. floor(300 / 4) = 75 cycles a sample: L = 1 (20 cycles, 15 MS/s headroom);
