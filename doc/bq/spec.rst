@@ -395,10 +395,11 @@ multiply 1     forward mux, x * b_low and x * b_high   two partial products: on 
 multiply 2     b_high part * 2^h + b_low part          product: on advance and valid           _s4
 accumulate     slot 0: 2^(SHIFT-1) +/- p; later        accumulator (BACC+1 bits): on advance   _s5
                slots: acc +/- p (- for a2, a1)         and valid
-section round  arithmetic shift by SHIFT, saturate     y, SAT flag: on advance with a valid    _s6
-               to BDATA; history written at the end    b0 slot; history: on the y leaving s6
-output round   BDATA to BOUT, round half up,           result, SAT flag: on advance with a     _s7
-               saturate                                final section output
+section round  arithmetic shift by SHIFT, saturate     y: on advance with a valid b0 slot;     _s6
+               to BDATA; history written at the end    SAT flag: on advance; history: on the
+                                                       y leaving s6
+output round   BDATA to BOUT, round half up,           result: on advance with a final         _s7
+               saturate                                section output; SAT flag: on advance
 output         2-entry m_axis buffer                   entry data: on a push, or when a pop    --
                                                        moves the second entry forward
 =============  ======================================  ======================================  ========
@@ -501,14 +502,18 @@ s = 0..NSEC-1                                        0 .. BACC-1
 ===============  ===========  ========  ===========  ==========================================
 
 * BUSY is set from the write that starts a commit until the swap or the
-  rejection; a read of STATUS in the cycle after that write's response
-  already sees BUSY = 1.
+  rejection; a read of STATUS strobed in the cycle after that write executes
+  (BVALID rises) already sees BUSY = 1.
 * REJECTED holds the verdict of the last completed check: set when a set is
   rejected, cleared when an accepted set swaps in. It keeps its value while
   a new check runs.
 * SAT is set by any saturation in a section round or the output round, and
-  by nothing else; a STATUS write with byte 0 strobed and bit 2 set clears
-  it. A saturation in the same cycle as the clearing write wins: SAT stays 1.
+  by nothing else, once per saturated value: on the edge with ``advance``
+  high that moves the value out of ``_s6`` (section round) or ``_s7``
+  (output round); while a stall holds it there it sets nothing. A STATUS
+  write with byte 0 strobed and bit 2 set clears SAT. A saturated value
+  that leaves on the edge at which the clearing write executes wins: SAT
+  stays 1.
   Bits 0 and 1 ignore writes; STATUS writes are accepted (OKAY), also while
   BUSY.
 * Unused bits read as 0 and are ignored on write.
@@ -673,9 +678,12 @@ with the new set) from port events:
   s >= c_w - 2 (with BREADY high, the B handshake is one edge later and the
   same bound holds, since the swap comes at least SECTIONS + 4 edges after
   BVALID rises);
-* let c_r be the number of samples accepted before the edge of the AR
-  handshake of the first STATUS read that returns BUSY = 0; all later
-  samples are admitted after the swap, so s <= c_r.
+* let c_r be the number of samples accepted before the edge that starts the
+  read strobe of the first STATUS read whose AR handshake is later than that
+  BVALID edge and that returns BUSY = 0: the edge one cycle before its
+  RVALID rises, which is the edge of its AR handshake when no other read is
+  in flight. The swap lies at or before that edge and every later sample is
+  admitted after it, so s <= c_r.
 
 While m_axis is stalled with a full pipeline ``advance`` stays low, so the
 swap waits and BUSY stays set until the stall ends.
