@@ -151,9 +151,9 @@ the internal alignment, adds, and saturates the sum to W bits:
 
    \mathrm{rnd}(p) = (p + 2^{BK-2}) \gg (BK-1)
 
-   f_m(n) = \mathrm{sat}_W\big(f_{m-1}(n) + \mathrm{rnd}(k_m \, g_{m-1}(n-1))\big)
+   f_m(n) = \mathrm{sat}_W\left(f_{m-1}(n) + \mathrm{rnd}(k_m \, g_{m-1}(n-1))\right)
 
-   g_m(n) = \mathrm{sat}_W\big(\mathrm{rnd}(k_m \, f_{m-1}(n)) + g_{m-1}(n-1)\big)
+   g_m(n) = \mathrm{sat}_W\left(\mathrm{rnd}(k_m \, f_{m-1}(n)) + g_{m-1}(n-1)\right)
 
 ``>>`` is an arithmetic shift, so a tie goes toward plus infinity. The
 rounded product is kept exact: it needs W+1 bits, since k = -1 times
@@ -472,9 +472,11 @@ m = 1..M                                       reads sign-extended to 32 bits
 ===================  =======  =======  ======  =====================================
 
 * BUSY is set from the edge on which a COMMIT write takes effect (the edge
-  on which its BVALID rises) until the last active coefficient has been
-  replaced; a read whose AR handshake is on or after that edge sees it.
-  Without stalls BUSY reads 1 for 2M cycles.
+  on which its BVALID rises) until the edge that replaces the last active
+  coefficient; a read whose strobe starts on or after the first of those
+  edges and before the second sees it (with the slave idle a read's strobe
+  starts on its AR handshake edge). Without stalls BUSY reads 1 for 2M
+  cycles.
 * SAT: the add (or output rounding) that saturates loads a pulse register
   (``eng_sat_s2``, ``out_sat_s3``) on the edge that ends it, and the
   sticky bit loads on the next edge. A pulse is high for one cycle, once
@@ -482,11 +484,16 @@ m = 1..M                                       reads sign-extended to 32 bits
   a STATUS write with byte 0 strobed and bit 2 set clears it. A pulse in
   the same cycle as the clearing write wins: SAT stays 1.
 * Unused bits read as 0 and are ignored on write.
-* Timing (dsp_axil_slave): an AW+W handshake (or the later of the two) at
-  edge t strobes the write in cycle t; the write takes effect at edge t+1,
-  where BVALID rises. An AR handshake at edge t strobes the read in cycle t;
-  RDATA and RVALID load at edge t+1 from the state in cycle t. A read
-  strobed in the same cycle as a write sees the old value.
+* Timing (``dsp_axil_slave`` with OUTSTANDING = 2): a write takes effect on
+  the edge that ends its register-port strobe, where BVALID rises; a read is
+  answered from the state in its strobe cycle, and RDATA and RVALID load on
+  the edge that ends it. With the slave idle, an AW+W handshake (or the
+  later of the two) at edge t strobes the write in cycle t and the write
+  takes effect at edge t+1; an AR handshake at edge t strobes the read in
+  cycle t and RDATA and RVALID load at edge t+1 from the state in cycle t.
+  One further write and one further read may be accepted and wait while the
+  previous one awaits its response. A read strobed in the same cycle as a
+  write sees the old value.
 * K[m] is the shadow bank; it takes effect only through a commit. The
   active bank is not readable.
 
@@ -556,10 +563,12 @@ of the first sample with the new set:
   the edge at which BVALID of the COMMIT write rises; the swap edge is at
   least two edges later and at most two of those samples (the input
   buffer) can still wait for admission, so s >= c_w - 2;
-* let c_r be the number of samples accepted before the AR handshake edge of
-  the first STATUS read, with its AR handshake on or after that BVALID
-  edge, that returns BUSY = 0; the wave ended before that read was strobed,
-  so every later sample is admitted after the swap edge: s <= c_r.
+* let c_r be the number of samples accepted before the edge that starts the
+  read strobe of the first STATUS read, with its AR handshake on or after
+  that BVALID edge, that returns BUSY = 0: the edge one cycle before its
+  RVALID rises, which is the edge of its AR handshake when no other read is
+  in flight. The wave ended on or before that edge, so every sample
+  accepted on it or later is admitted after the swap edge: s <= c_r.
 
 While m_axis is stalled with a full pipeline ``advance`` stays low, so the
 wave waits and BUSY stays set until the stall ends.
@@ -671,8 +680,10 @@ checker (bound to)     properties
 =====================  ============================================================
 dsp_axis_chk           VALID held until the handshake; DATA stable while VALID and
 (both stream ports)    not READY; no unknowns out of reset
-dsp_axil_chk           the AXI4-Lite channel rules, one write and one read
-(lat_regs)             outstanding per holding register, legal responses
+dsp_axil_chk           the AXI4-Lite channel rules; at most OUTSTANDING = 2
+(lat_regs)             writes (AW and W counted apart) and 2 reads accepted and
+                       not yet answered: one awaiting its response, one waiting
+                       behind it; legal responses
 lat_regs_chk           shadow K changes only by an accepted write and never while
                        BUSY; commit start only when not BUSY; SAT falls only by a
                        STATUS write with bit 2 and rises only with a pulse

@@ -270,10 +270,15 @@ offset      name            access     reset        fields
   are ignored on write (every field value is legal) and read as the sign
   extension.
 * Unused bits read as 0 and are ignored on write.
-* Timing: the common AXI4-Lite slave cell executes a write in the cycle
-  after the AW and W handshakes (the later of the two) and raises BVALID on
-  the edge ending that cycle; a read is answered in the cycle after the AR
-  handshake, and a read in the same cycle as a write sees the old values.
+* Timing (``dsp_axil_slave`` with OUTSTANDING = 2): a write executes on the
+  edge that ends its register-port strobe, and BVALID rises on that edge;
+  with the slave idle that is the edge after the AW and W handshakes (the
+  later of the two). A read is answered from the register state in its
+  strobe cycle, the cycle after its AR handshake with the slave idle, and
+  RDATA and RVALID load on the edge that ends it. One further write and one
+  further read may be accepted and wait while the previous one awaits its
+  response. A read in the same cycle as a write's strobe sees the old
+  values.
 
 Partial WSTRB is honoured byte by byte: the new register image is the old
 image (the sign-extended field) with the strobed bytes replaced, then cut to
