@@ -174,7 +174,7 @@ on the decimated samples, each channel on its own:
 
 .. math::
 
-   C_0(j) = I_{ORDER}\big((j+1)R-1\big), \qquad
+   C_0(j) = I_{ORDER}\left((j+1)R-1\right), \qquad
    C_k(j) = C_{k-1}(j) - C_{k-1}(j-D) \quad (k = 1..ORDER),
    \quad C_{k-1}(j) = 0 \text{ for } j < 0
 

@@ -107,12 +107,12 @@ file                         checks                                       parame
                              counters, FRAME_ERR pulse, hold-off of
                              decimating frames closer than NCH, snapshot
                              strobe ORDER stages behind admission, drain
-                             (a start waits), disable with a full buffer;
-                             regs_enable_nxt driven one cycle ahead of
-                             regs_enable (its contract); tready from a
-                             flop: in a quarter of the cycles every
-                             input is flipped and restored between the
-                             edges and tready must not move
+                             (a start waits), disable with a full
+                             buffer; regs_enable_nxt driven one cycle
+                             ahead of regs_enable (its contract); tready
+                             from a flop: in a quarter of the cycles
+                             every input is flipped and restored
+                             between the edges and tready must not move
 ``test_cic_integrator.py``   per-channel add and wrap, clear, hold,       ORDER 6, D 2,
                              words of other channels untouched            RMAX 4096, BIN 16,
                                                                           NCH 5 (BREG 94)

@@ -83,7 +83,7 @@ applies the exact integer form, with b_i the BCOEFF-bit taps:
 
    \sum_{i=0}^{N-1} |b_i| < 2^{BACC-BIN}
    \quad\Longleftrightarrow\quad
-   BACC \ge BIN + \mathrm{bitlength}\Big(\sum_{i=0}^{N-1} |b_i|\Big)
+   BACC \ge BIN + \mathrm{bitlength}\left(\sum_{i=0}^{N-1} |b_i|\right)
 
 A set that fails is rejected and the active set stays. Two ways to choose:
 
