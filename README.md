@@ -64,8 +64,9 @@ Every target takes the blocks in turn (`fir ogc cic bq lat hbd` and the shared c
   its own simulations, the cells' from every block's), on an exclusion without a reason or one
   that matches no point (`tests/BLK/coverage/exclusions.txt`: one exclusion, in `bq`), or when a
   block's top-level cover-point test did not run and pass in every top-level set. Verilator counts
-  statement blocks and branches of procedural code; continuous assignments and generate
-  alternatives are not measured.
+  statement blocks and branches of procedural code and both outcomes of every `?:`, also in a
+  continuous assignment; other continuous assignments and untaken generate alternatives are not
+  measured.
 - `make formal`: SymbiYosys proves, without a bound, the key control properties of the shared
   skid buffer and AXI4-Lite slave, of the FIR core's commit check, stream control and register
   file ([doc/fir/formal.rst](doc/fir/formal.rst); the commit check and the register file at the
@@ -134,7 +135,7 @@ one write and one read outstanding, as before: its register timing did not chang
 | latency, idle engine | P + K, K at most 8 | 15 at the defaults (K = 7), 16 at N = 33 L = 4, 8 at N = L = 4, 14 at L = 1 | `make test` (same test) |
 | SQNR against lfilter, three tap sets | within 1 dB of the reference document's expression | within 0.35 dB at every top-level parameter set | `make test` (tests/fir/top `test_sqnr_design_sets`, tests/fir/model) |
 | datapath toggles with s_axis idle | 0 | 0 over 200 idle cycles, every signal of the design | `make test` (tests/fir/top `test_zero_toggles_idle`) |
-| RTL line and branch coverage | 90 % | rtl/fir: 43/43 lines, 60/60 branches; rtl/common (from every block's simulations, six cells): 31/31 lines, 80/80 branches (100 %); no exclusion | `make coverage` |
+| RTL line and branch coverage | 90 % | rtl/fir: 43/43 lines, 59/60 branches (98.3 %); rtl/common (from every block's simulations, six cells): 30/31 lines (96.8 %), 80/80 branches; no exclusion; a point reached only from the random power-up state counted as missed (known issues) | `make coverage` |
 | formal proofs | every task PASS | 24 of 24 tasks PASS (the shared skid buffer and AXI4-Lite slave; the FIR commit check, on `dsp_commit_check` at the FIR's settings, and the register file at N = 32 and at small N; the stream control), each property also a concurrent assertion run in simulation | `make formal` |
 | mutants | every mutant killed, at most two waived | 29 killed, 1 waived (M05: the AR address register loads on ARVALID, functionally equivalent); eighteen of the drawn lines now sit in the shared cells they moved to, each fault unchanged | `make mutants` |
 | layout at 300 MHz on ASAP7, defaults | no negative setup or hold slack at WC and BC with delays on all ports, routed, no DRC | worst setup slack +1118 ps (WC) and +1568 ps (BC); worst hold slack +40.6 ps (WC) and +6.0 ps (BC), of the port paths +100.0 ps (WC) and +22.1 ps (BC) from the inputs and +267.2 ps (WC) and +132.1 ps (BC) to the outputs, with a zero minimum delay on every port; every net routed, 0 DRC violations; 13,905 cells after synthesis, 1,884 um2 placed | `make pnr BLOCK=fir` |
@@ -163,7 +164,7 @@ one write and one read outstanding, as before: its register timing did not chang
 | hbd | SQNR against lfilter then decimation by two, three remez half-band designs | within 1 dB of the reference document's expression | within 0.41 dB at every top-level set | `make test` (tests/hbd/top, tests/hbd/model) |
 | hbd | datapath toggles with s_axis idle | 0 | 0 at every top-level set, every signal of the design | `make test` (tests/hbd/top) |
 | hbd | floorplan, WC setup slack at 300 MHz | not negative | +1586 ps at the defaults (17,233 cells, 1,999 um2), +996 ps at NT = 127 L = 16 BIN = 24 BCOEFF = 24 BACC = 56 BOUT = 32 (138,028 cells, 15,847 um2) | `make floorplan BLOCK=hbd` |
-| every companion block | RTL line and branch coverage | 90 % | 100 % each: ogc 46/46 lines and 80/80 branches, cic 53/53 and 96/96, bq 95/95 and 121/121 (one exclusion), lat 45/45 and 60/60, hbd 51/51 and 88/88 | `make coverage` |
+| every companion block | RTL line and branch coverage | 90 % | ogc 46/46 lines and 80/80 branches, cic 53/53 and 96/96, bq 93/95 and 121/121 (one exclusion), lat 45/45 and 60/60, hbd 51/51 and 85/88; a point reached only from the random power-up state counted as missed (known issues) | `make coverage` |
 
 ## Known issues
 
@@ -176,11 +177,14 @@ Every feature not yet built, failing test, missed target and known weakness, one
   in each `doc/BLK/formal.rst`, not the datapath units, and at small parameter sets: the widest
   sets of `cic` (RMAX = 4096) and `lat` (M = 32) did not close within the time budget and are
   not proved.
-- Coverage: every simulation starts from random register values, so a point reached only before
-  the first reset counts as hit. Three such points are known: the out-of-range zero of the
-  guarded reads of `hbd_sample_buf` (counted as missed, `hbd` branches are 85/88) and the
-  `default` items of two `case` statements of `bq_commit_check` and `bq_coeff_bank` (counted as
-  missed, `bq` lines are 93/95); both stay above the 90 % threshold.
+- Coverage: every simulation starts from random register values, so `make coverage` counts as
+  hit a point reached only before the first reset edge. Seven such points are known, and the
+  figures above count them as missed: the out-of-range zero of the guarded read of
+  `fir_sample_buf` (built when N is not a power of two; rtl/fir branches 59/60), the `default`
+  item of the state `case` of `dsp_commit_check` (rtl/common lines 30/31), the out-of-range zero
+  of the three guarded reads of `hbd_sample_buf` (`hbd` branches 85/88) and the `default` items of
+  the `case` statements of `bq_commit_check` and `bq_coeff_bank` (`bq` lines 93/95); every figure
+  stays above the 90 % threshold.
 - `bq`: the clamp to the negative limit in `bq_out` can never act (BOUT <= BDATA, so the rounded
   value never falls below -2^(BOUT-1)); its branch is excluded from coverage with that reason
   rather than removed from the RTL.
@@ -193,8 +197,9 @@ Every feature not yet built, failing test, missed target and known weakness, one
   waived as functionally equivalent: the register is read only after a handshake, which loads the
   same address; eqy did not finish the proof (12 of 925 partitions unproved), so the waiver rests
   on that reasoning.
-- Coverage counts what Verilator measures: procedural statements and branches of the elaborated
-  parameter sets; continuous assignments and untaken generate alternatives are not measured.
+- Coverage counts what Verilator measures: procedural statements and branches and the outcomes
+  of `?:` of the elaborated parameter sets; other continuous assignments and untaken generate
+  alternatives are not measured.
 - The BC corner's hold figure rests on the platform's BC library set, which the flow reports
   (STA-1111) as a different release from the WC set, with different arcs for XOR2, XNOR2 and HAxp5.
 - `bq`: a commit accepted while more than one engine is in use drains the cascade before the swap,
@@ -220,10 +225,11 @@ Every feature not yet built, failing test, missed target and known weakness, one
   and on `hbd_sample_buf_chk`'s oldest-sample property, and on the bit-exact top-level tests.
 - `hbd`: the read multiplexers of `hbd_sample_buf` return zero for an address at or past the
   last slot, which the checkers show never occurs; the guard costs a compare per read port.
-- `bq` specification ("Register map", "Commit and swap"): the BUSY bullet says "in the cycle
-  after that write's response" without naming the read's strobe cycle or BVALID, and the c_r
-  bound counts the first STATUS read with BUSY = 0 without requiring its AR handshake to come
-  after the COMMIT executes; the FIR and half-band specifications give both exactly.
+- `bq`, `hbd`, `lat` top-level benches: the commit window's c_r counts the samples accepted
+  before the STATUS read's AR handshake, while the specifications count to its read strobe; with
+  a read waiting behind another (OUTSTANDING = 2) the strobe is later, so the bench's window is
+  narrower than the specification's and could refuse a legal switch point, never accept a wrong
+  one.
 - `cic`: the per-channel integrator and comb state is addressed by the registered channel index
   instead of rotating through the stage (a decision, specification "Channels and frames"): an
   early TLAST restarts the channel count with no dead cycle, and only one state word per stage
