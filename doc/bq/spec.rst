@@ -682,8 +682,8 @@ with the new set) from port events:
   read strobe of the first STATUS read whose AR handshake is later than that
   BVALID edge and that returns BUSY = 0: the edge one cycle before its
   RVALID rises, which is the edge of its AR handshake when no other read is
-  in flight. The swap lies at or before that edge and every later sample is
-  admitted after it, so s <= c_r.
+  in flight. The swap lies at or before that edge, and every sample accepted
+  on that edge or later is admitted after it, so s <= c_r.
 
 While m_axis is stalled with a full pipeline ``advance`` stays low, so the
 swap waits and BUSY stays set until the stall ends.

@@ -669,8 +669,8 @@ scoreboard can bound s from port events:
   read strobe of the first STATUS read that returns BUSY = 0 (REJECTED = 0)
   after that BVALID: the edge one cycle before its RVALID rises, which is
   the edge of its AR handshake when no other read is in flight. The swap lies
-  at or before that edge, and every later sample is admitted after it, so
-  s <= ceil(c_r/2).
+  at or before that edge, and every sample accepted on that edge or later is
+  admitted after it, so s <= ceil(c_r/2).
 
 While m_axis is stalled with a full pipeline ``advance`` stays low, so the
 swap waits and BUSY stays set until the stall ends.

@@ -132,12 +132,13 @@ output without its even sample, none dropped or duplicated) and the sink's
 count must equal the monitor's. A commit with the stream idle swaps at the
 next output. For a commit while streaming the switch index s must satisfy
 three things at once: the outputs match the old set before s and the new set
-from s on; s lies in the specification's port-event window,
+from s on; s lies in the port-event window
 ceil(c_w/2) - 1 <= s <= ceil(c_r/2) (c_w: samples accepted up to the edge at
 which BVALID rises for the COMMIT write; c_r: samples accepted before the AR
 handshake of the first STATUS read with BUSY = 0 after it, which is the
 specification's read-strobe edge when no other read is in flight and earlier
-otherwise, so the bench's window is never the wider); and s equals
+otherwise, so this window is never wider than the specification's); and s
+equals
 ceil(A/2), A the admissions before the swap edge. STATUS.SAT is predicted
 from the model's saturation flags since the last clear, read with the stream
 idle.

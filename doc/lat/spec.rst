@@ -190,7 +190,7 @@ Worked numbers at the defaults (BIN = BK = BOUT = 16, GUARD = 3, W = 19):
 * with k = -1 on every stage and a full-scale negative step (x = -32768
   from the first sample on, n = 0, 1, ...), f_8(n) without saturation
   would be -C(7, n) (binomial coefficient) times 1.0: -1, -7, -21, -35,
-  -35, -21, -7, -1, then 0. From the third to the sixth sample f reaches
+  -35, -21, -7, -1, then 0. From the third to the sixth sample f_8 reaches
   -2^18 (-8.0) and saturates, so f_8 is -32768, -229376, -262144 (four
   samples), -229376, -32768, then 0; y is -32768 for the first eight
   outputs (saturated for the second to the seventh), then 0;
@@ -352,8 +352,9 @@ Equalization and full load
 --------------------------
 
 A sample is admitted in the first advancing cycle that finds it at the
-head of the input buffer, or in the next advancing cycle when engine 0 is
-busy (x1 and x3 above). A sample waited if an advancing cycle found it at
+head of the input buffer with engine 0 free, that is with no sample of
+engine 0 continuing to its next stage; x1 and x3 above find engine 0 busy
+and are admitted one advancing cycle later. A sample waited if an advancing cycle found it at
 the head and did not admit it; cycles without advance do not count. If
 samples are accepted at least S cycles apart, one cycle of waiting is the
 most there is (samples of one cycle parity are admitted at least 2S cycles
@@ -391,7 +392,8 @@ multiply      previous engine's result), state and   bit), f and g(n-1) operands
 add           f + q + round bit and g(n-1) + q +     f, g results: on advance with a        _s2
               round bit, saturate both to W          multiply stage behind them; pulse
                                                      eng_sat_s2: on every edge, high one
-                                                     cycle per saturating add
+                                                     cycle per stage whose f or g add
+                                                     saturates
 output round  f_M to BOUT: shift or round, saturate  out_y_s3: on a final result (the last  _s3
                                                      stage of the last engine); pulse
                                                      out_sat_s3: on every edge, high one
@@ -440,12 +442,11 @@ Flow control
    advance = !(lat_out has a result to push && output buffer full)
 
 When ``advance`` is high every stage moves on; when it is low every
-register of the schedule and of the datapath holds except the saturation
-pulses: the control registers of every engine, the admission register, the
-products, the results, the state registers, the output registers and the
-swap wave of the coefficient bank. ``eng_sat_s2`` and ``out_sat_s3`` load
-on every edge and load low at the end of a cycle without advance. The
-schedule counts advancing cycles only, so a freeze in the middle of a
+register of the schedule and of the datapath holds (the control registers
+of every engine, the admission register, the products, the results, the
+state registers, the output registers and the swap wave of the coefficient
+bank); only the saturation pulses ``eng_sat_s2`` and ``out_sat_s3`` load,
+and they load low. The schedule counts advancing cycles only, so a freeze in the middle of a
 wavefront resumes exactly: the issue that was due issues when ``advance``
 returns, and every operand it needs is still in its register. The input
 buffer keeps accepting samples while the engines are frozen until both its
@@ -480,18 +481,16 @@ m = 1..M                                       reads sign-extended to 32 bits
 * SAT: the add (or output rounding) that saturates loads a pulse register
   (``eng_sat_s2``, ``out_sat_s3``) on the edge that ends it, and the
   sticky bit loads on the next edge. A pulse is high for one cycle, once
-  per saturating add or output rounding, stall or not. SAT stays set until
+  per stage add (f, g or both) or output rounding that saturates, stall or
+  not. SAT stays set until
   a STATUS write with byte 0 strobed and bit 2 set clears it. A pulse in
   the same cycle as the clearing write wins: SAT stays 1.
 * Unused bits read as 0 and are ignored on write.
 * Timing (``dsp_axil_slave`` with OUTSTANDING = 2): a write takes effect on
   the edge that ends its register-port strobe, where BVALID rises; a read is
   answered from the state in its strobe cycle, and RDATA and RVALID load on
-  the edge that ends it. With the slave idle, an AW+W handshake (or the
-  later of the two) at edge t strobes the write in cycle t and the write
-  takes effect at edge t+1; an AR handshake at edge t strobes the read in
-  cycle t and RDATA and RVALID load at edge t+1 from the state in cycle t.
-  One further write and one further read may be accepted and wait while the
+  the edge that ends it. With the slave idle, an AW+W handshake (the later
+  of the two) or an AR handshake at edge t strobes in cycle t. One further write and one further read may be accepted and wait while the
   previous one awaits its response. A read strobed in the same cycle as a
   write sees the old value.
 * K[m] is the shadow bank; it takes effect only through a commit. The
@@ -680,10 +679,9 @@ checker (bound to)     properties
 =====================  ============================================================
 dsp_axis_chk           VALID held until the handshake; DATA stable while VALID and
 (both stream ports)    not READY; no unknowns out of reset
-dsp_axil_chk           the AXI4-Lite channel rules; at most OUTSTANDING = 2
-(lat_regs)             writes (AW and W counted apart) and 2 reads accepted and
-                       not yet answered: one awaiting its response, one waiting
-                       behind it; legal responses
+dsp_axil_chk           the AXI4-Lite channel rules; at most two writes (AW and W
+(lat_regs)             counted apart) and two reads accepted and not yet answered
+                       (OUTSTANDING = 2); legal responses
 lat_regs_chk           shadow K changes only by an accepted write and never while
                        BUSY; commit start only when not BUSY; SAT falls only by a
                        STATUS write with bit 2 and rises only with a pulse

@@ -210,7 +210,9 @@ test_reset_while_streaming         reset mid-stream three times: outputs idle, n
 test_commit_while_streaming        set B committed while set A streams, the COMMIT delayed over
                                    the rounds to land at different wavefront phases: one wave
                                    (K[1..M] one at a time, two advancing cycles apart); one
-                                   switch index s with c_w - 2 <= s <= c_r from port events;
+                                   switch index s with c_w - 2 <= s <= c_r from port events
+                                   (c_r counted to the AR handshake, at or before the
+                                   specification's read-strobe edge: never a wider window);
                                    s equal to the samples admitted before the swap edge
 test_commit_while_m_axis_stalled   commit with the engines frozen: no load, BUSY held, K and
                                    COMMIT writes SLVERR, STATUS writes OKAY, shadow unchanged;

@@ -277,7 +277,7 @@ offset      name            access     reset        fields
   strobe cycle, the cycle after its AR handshake with the slave idle, and
   RDATA and RVALID load on the edge that ends it. One further write and one
   further read may be accepted and wait while the previous one awaits its
-  response. A read in the same cycle as a write's strobe sees the old
+  response. A read strobed in the same cycle as a write sees the old
   values.
 
 Partial WSTRB is honoured byte by byte: the new register image is the old

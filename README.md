@@ -127,7 +127,7 @@ expectations unchanged.
 One output every P = ceil(N/L) cycles (8 at the defaults: 37.5 MS/s at 300 MHz); latency P + K
 cycles with K = 6 for L = 1, 7 for L up to 4 and 8 up to 16. Illegal sets stop elaboration in
 Verilator, slang, Yosys and Icarus. The register file sits on the shared `dsp_axil_slave` with
-one write and one read outstanding, as before: its register timing did not change.
+one write and one read outstanding (OUTSTANDING = 1).
 
 | figure | target | measured | by |
 |---|---|---|---|
@@ -197,9 +197,9 @@ Every feature not yet built, failing test, missed target and known weakness, one
   waived as functionally equivalent: the register is read only after a handshake, which loads the
   same address; eqy did not finish the proof (12 of 925 partitions unproved), so the waiver rests
   on that reasoning.
-- Coverage counts what Verilator measures: procedural statements and branches and the outcomes
-  of `?:` of the elaborated parameter sets; other continuous assignments and untaken generate
-  alternatives are not measured.
+- Coverage counts what Verilator measures: procedural statements and branches, and both outcomes
+  of every `?:`, in the elaborated parameter sets; other continuous assignments and untaken
+  generate alternatives are not measured.
 - The BC corner's hold figure rests on the platform's BC library set, which the flow reports
   (STA-1111) as a different release from the WC set, with different arcs for XOR2, XNOR2 and HAxp5.
 - `bq`: a commit accepted while more than one engine is in use drains the cascade before the swap,
@@ -229,7 +229,8 @@ Every feature not yet built, failing test, missed target and known weakness, one
   before the STATUS read's AR handshake, while the specifications count to its read strobe; with
   a read waiting behind another (OUTSTANDING = 2) the strobe is later, so the bench's window is
   narrower than the specification's and could refuse a legal switch point, never accept a wrong
-  one.
+  one. The benches read STATUS one read at a time, so in their runs no read waits and the two
+  windows agree.
 - `cic`: the per-channel integrator and comb state is addressed by the registered channel index
   instead of rotating through the stage (a decision, specification "Channels and frames"): an
   early TLAST restarts the channel count with no dead cycle, and only one state word per stage
