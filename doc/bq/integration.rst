@@ -247,10 +247,18 @@ top-level parameter set.
 Zero input decays to zero unless a rounding limit cycle persists: with
 rounding half up in direct form I a high-Q section can keep a small
 oscillation going after the input stops. In the example (BDATA = 24) the
-bit-true model, run for 20 random bursts each followed by 20,000 zeros, left
-section outputs of at most 16 BDATA LSBs and an output of exactly 0: a
-limit cycle of that size lies 4 bits under the output LSB (D = 8) and vanishes in
-the output rounding. With BDATA = BOUT it would reach the output.
+bit-true model of ``tests/bq/model`` was run on 20 bursts of 500 uniform
+random integers in [-16384, 16384], each from a zero history (NumPy
+``default_rng`` seeds 1000 to 1019) and followed by 20,000 zeros; no make
+target runs this. Over the last 5,000 zeros the section outputs stayed
+within 5, 6, 5 and 18 BDATA LSBs, the last section oscillating with period 8
+at its pole frequency, and the output was exactly 0 from the 656th zero on.
+200 bursts (seeds 1000 to 1199) raise the last section's figure to 34, and
+to 41 at full scale. Such a limit cycle lies more than 2.6 bits under the
+output LSB (256 BDATA LSBs at D = 8), below the half LSB that the output
+rounding removes; this is a measurement, not a bound. With BDATA = BOUT = 16
+the same 20 bursts leave a limit cycle of up to 22 LSBs at the output, and
+with BDATA = 20 one of plus or minus 1 LSB.
 
 Choosing L from the sample rate
 ===============================
