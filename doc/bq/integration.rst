@@ -320,6 +320,12 @@ defaults (NSEC 4, L 1, 16/18/24/48)  13,537  1,753      +1,963
 NSEC 8, L 8, 24/24/32/64/32          84,747  10,600     +1,495
 ===================================  ======  =========  =====================
 
+The README's floorplan row counts the floorplan database instead: at the
+defaults 15,359 cells and 1,822 um^2, the synthesised netlist plus the tie,
+end-cap and tap cells that the floorplan step adds, and +1,586 ps over every
+path that ends at a register or an output port (the worst path starts at
+s_axil_wvalid, so the constraints' input-port budget sets that figure).
+
 The smallest L that meets the sample rate is the cheapest block. With s_axis
 idle no datapath register toggles, so a block clocked faster than it needs
 burns little beyond its clock tree and leakage.
