@@ -474,8 +474,8 @@ With s_axis idle and the pipeline drained no datapath register changes:
 * the calibration's ``cal_x_s1`` loads only on an admission during a
   calibration whose channel still counts, and the accumulators only on the
   edge after it; CAL_RESULT loads once per calibration;
-* the active bank loads only on a swap; the shadow bank only on an accepted
-  write.
+* the active OFFSET and GAIN load only on a swap, the active BYPASS on a
+  frame boundary edge; the shadow bank only on an accepted write.
 
 Clock gating cells are not used; the load enables are written so that a flow
 can turn them into gates.
