@@ -101,9 +101,9 @@ shared cells, two runs side by side on one 8-core machine: 1580 s (26 min) on si
 PASS) and `make mutants` 271 s (29 killed, M05 waived); 3737 s (62 min) on two cores under
 `taskset -c 6,7`, of which `make test` 2592 s, `make formal` 298 s and `make mutants` 786 s.
 Both ran commit e02e18f; the later commits change documents, the layout constraints and the
-layout check, none of which CI runs. On commit 605befc `bash .ci/run` passed again on all eight
-cores in 1955 s (33 min), while a layout and floorplans ran on the same machine (1067 passed, 79
-formal tasks PASS, 29 mutants killed and M05 waived). CI's hard limit is 120 minutes; the
+layout check, none of which CI runs. On commit 9b703c8 `bash .ci/run` passed again on all eight
+cores in 1405 s (23 min), with other simulations running on the same machine (1067 passed, 79
+formal tasks PASS, 29 mutants killed and M05 waived); the commits after it change documents. CI's hard limit is 120 minutes; the
 target is 30 minutes on 8 cores and 100 minutes on two.
 
 ## FIR core release 1.0
