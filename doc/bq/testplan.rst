@@ -145,9 +145,9 @@ For a commit while streaming the switch index s is searched in the window
 c_w - 2 <= s <= c_r (c_w: samples accepted up to the B handshake of the
 COMMIT write; c_r: samples accepted before the AR handshake of the first
 STATUS read with BUSY = 0 whose AR handshake follows that B handshake); the
-run fails unless one s in the window
-makes every output match the old set before it and the new set (with the
-history kept or cleared) from it on. This window is never wider than the
+run fails unless one s in the window makes every output match the old set
+before it and the new set (with the history kept or cleared) from it on.
+This window is never wider than the
 specification's: the B handshake is at or after the BVALID edge, and the AR
 handshake is the edge that starts the read strobe when no other read is in
 flight and earlier otherwise; the bench reads STATUS only after the B

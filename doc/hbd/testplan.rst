@@ -138,8 +138,7 @@ which BVALID rises for the COMMIT write; c_r: samples accepted before the AR
 handshake of the first STATUS read with BUSY = 0 after it, which is the
 specification's read-strobe edge when no other read is in flight and earlier
 otherwise, so this window is never wider than the specification's); and s
-equals
-ceil(A/2), A the admissions before the swap edge. STATUS.SAT is predicted
+equals ceil(A/2), A the admissions before the swap edge. STATUS.SAT is predicted
 from the model's saturation flags since the last clear, read with the stream
 idle.
 

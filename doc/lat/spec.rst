@@ -354,10 +354,10 @@ Equalization and full load
 A sample is admitted in the first advancing cycle that finds it at the
 head of the input buffer with engine 0 free, that is with no sample of
 engine 0 continuing to its next stage; x1 and x3 above find engine 0 busy
-and are admitted one advancing cycle later. A sample waited if an advancing cycle found it at
-the head and did not admit it; cycles without advance do not count. If
-samples are accepted at least S cycles apart, one cycle of waiting is the
-most there is (samples of one cycle parity are admitted at least 2S cycles
+and are admitted one advancing cycle later. A sample waited if an advancing
+cycle found it at the head and did not admit it; cycles without advance do
+not count. If samples are accepted at least S cycles apart, one cycle of
+waiting is the most there is (samples of one cycle parity are admitted at least 2S cycles
 apart, and of the two parities one is always free within one cycle).
 ``lat_out`` evens this out: a sample that was admitted without waiting
 passes through one extra register before the output buffer, a sample that
@@ -446,13 +446,13 @@ register of the schedule and of the datapath holds (the control registers
 of every engine, the admission register, the products, the results, the
 state registers, the output registers and the swap wave of the coefficient
 bank); only the saturation pulses ``eng_sat_s2`` and ``out_sat_s3`` load,
-and they load low. The schedule counts advancing cycles only, so a freeze in the middle of a
-wavefront resumes exactly: the issue that was due issues when ``advance``
-returns, and every operand it needs is still in its register. The input
-buffer keeps accepting samples while the engines are frozen until both its
-entries are full, then drops ``s_axis_tready``: m_axis backpressure stalls
-s_axis and no sample is dropped or duplicated. Outputs leave strictly in
-input order.
+and they load low. The schedule counts advancing cycles only, so a freeze
+in the middle of a wavefront resumes exactly: the issue that was due issues
+when ``advance`` returns, and every operand it needs is still in its
+register. The input buffer keeps accepting samples while the engines are
+frozen until both its entries are full, then drops ``s_axis_tready``: m_axis
+backpressure stalls s_axis and no sample is dropped or duplicated. Outputs
+leave strictly in input order.
 
 Register map
 ============
@@ -482,17 +482,18 @@ m = 1..M                                       reads sign-extended to 32 bits
   (``eng_sat_s2``, ``out_sat_s3``) on the edge that ends it, and the
   sticky bit loads on the next edge. A pulse is high for one cycle, once
   per stage add (f, g or both) or output rounding that saturates, stall or
-  not. SAT stays set until
-  a STATUS write with byte 0 strobed and bit 2 set clears it. A pulse in
-  the same cycle as the clearing write wins: SAT stays 1.
+  not. SAT stays set until a STATUS write with byte 0 strobed and bit 2
+  set clears it. A pulse in the same cycle as the clearing write wins: SAT
+  stays 1.
 * Unused bits read as 0 and are ignored on write.
 * Timing (``dsp_axil_slave`` with OUTSTANDING = 2): a write takes effect on
   the edge that ends its register-port strobe, where BVALID rises; a read is
   answered from the state in its strobe cycle, and RDATA and RVALID load on
   the edge that ends it. With the slave idle, an AW+W handshake (the later
-  of the two) or an AR handshake at edge t strobes in cycle t. One further write and one further read may be accepted and wait while the
-  previous one awaits its response. A read strobed in the same cycle as a
-  write sees the old value.
+  of the two) or an AR handshake at edge t strobes in cycle t. One further
+  write and one further read may be accepted and wait while the previous
+  one awaits its response. A read strobed in the same cycle as a write sees
+  the old value.
 * K[m] is the shadow bank; it takes effect only through a commit. The
   active bank is not readable.
 

@@ -103,8 +103,8 @@ PASS) and `make mutants` 271 s (29 killed, M05 waived); 3737 s (62 min) on two c
 Both ran commit e02e18f; the later commits change documents, the layout constraints and the
 layout check, none of which CI runs. On commit 9b703c8 `bash .ci/run` passed again on all eight
 cores in 1405 s (23 min), with other simulations running on the same machine (1067 passed, 79
-formal tasks PASS, 29 mutants killed and M05 waived); the commits after it change documents. CI's hard limit is 120 minutes; the
-target is 30 minutes on 8 cores and 100 minutes on two.
+formal tasks PASS, 29 mutants killed and M05 waived); the commits after it change documents.
+CI's hard limit is 120 minutes; the target is 30 minutes on 8 cores and 100 minutes on two.
 
 ## FIR core release 1.0
 
